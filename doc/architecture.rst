@@ -1,0 +1,644 @@
+=======================
+Matera-VPU architecture
+=======================
+
+Matera-VPU moves data in element groups of 256 bits, one 64-bit word from each
+of four lanes, and every functional unit takes one group per cycle. Up to
+eight decoded instructions are in flight at once. They chain on each other
+group by group through a scoreboard kept per instruction, so a consumer can
+start on the first group its producer writes. Memory instructions first run a
+translation pre-pass over every page they touch, and nothing younger changes
+architectural state until that pre-pass has cleared. This is what makes every
+trap precise without any rollback.
+
+The port-level behaviour is in the interface document. This document is how
+we build it.
+
+Block diagram
+=============
+
+::
+
+             core                                           TLB
+             |  ^                                           ^  |
+             v  |                                           |  v
+      +--------------+   uop    +--------------+  uop   +--------------+
+      |  mvu_issue   |--------->|   mvu_seq    |------->| mvu_lsu_addr |
+      |  queue,      |<---------|   8 slots,   |<-------|  pre-pass    |
+      |  decode,     | slot info|   scoreboard,| result +--------------+
+      |  CSRs,       | commit   |   commit     |               |
+      |  retire      | pointer  |   pointer    |               | txn
+      +--------------+          +--------------+               v
+                                 |     ^      |         +--------------+
+                         dispatch|     |      |approved | mvu_lsu_data |<-> AXI4
+                                 v     |      v requests|  ROB, store  |
+                 +-------------------+ |  +-----------+ |  data        |
+                 | mvu_ialu mvu_imul |-+  |  mvu_vrf  | +--------------+
+                 | mvu_fma  mvu_fdiv |<-->|  4 lanes, |<------>|
+                 | mvu_perm          |    |  4 banks  |
+                 +-------------------+    +-----------+
+
+Operand requests from every unit, the two memory units included, pass
+through ``mvu_seq``, which forwards them to ``mvu_vrf`` once the scoreboard
+allows. Operands and writes go directly between the units and ``mvu_vrf``.
+
+Units
+=====
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Unit
+     - Job
+   * - ``mvu_issue``
+     - issue port, 8-entry issue queue, decode and every legality check,
+       vector CSRs, retire table, in-order responses, trap and kill handling
+   * - ``mvu_seq``
+     - 8 in-flight slots, scoreboard, commit pointer, in-order dispatch to
+       the units, operand request checking
+   * - ``mvu_vrf``
+     - 4 lane slices of 32 x 128 bits, each in four 1R1W banks, operand
+       arbiter, one operand queue per requester, v0 shadow copy, write
+       arbitration
+   * - ``mvu_ialu``
+     - integer and fixed-point ALU, one group per cycle
+   * - ``mvu_imul``
+     - multiply, multiply-add, ``vsmul``, iterative divide and remainder
+   * - ``mvu_fma``
+     - 6-stage fused multiply-add, 4 FP64, 8 FP32 or 16 FP16 per cycle,
+       widening forms
+   * - ``mvu_fdiv``
+     - per-lane divide and square root, conversions, estimates, compares,
+       classify, min, max, sign injection
+   * - ``mvu_perm``
+     - reductions, slides, gathers, ``vcompress``, ``viota``, ``vid``, mask
+       operations, scalar moves
+   * - ``mvu_lsu_addr``
+     - address generation and the translation pre-pass
+   * - ``mvu_lsu_data``
+     - AXI master, read reorder buffer, load realignment, store data and
+       strobes
+
+This build contains ``mvu_issue``, ``mvu_seq``, ``mvu_vrf``, ``mvu_ialu``,
+``mvu_lsu_addr`` and ``mvu_lsu_data`` (``UNITS_BUILT`` in ``mvu_pkg``). The
+channels of the other units are tied off in ``mvu_top``, and decode answers
+their instructions with illegal instruction.
+
+Instruction flow
+================
+
+An instruction passes five steps.
+
+1. **Accept.** The issue queue takes one instruction per cycle while it has
+   room.
+2. **Decode.** ``mvu_issue`` decodes one instruction per cycle, in order,
+   against a running copy of vtype, vl, vstart and vxrm. ``vset*`` and the
+   Zicsr instructions execute right there against the running copy and take
+   only a retire-table entry. An illegal instruction takes a retire-table
+   entry marked as a trap and stops decode. Everything else gets an
+   in-flight slot in ``mvu_seq`` with a fully resolved micro-op (``uop_t``).
+3. **Commit.** An instruction is committed when every older memory
+   instruction has cleared its pre-pass and, if it is a memory instruction,
+   its own pre-pass has cleared. ``mvu_seq`` keeps a commit pointer on the
+   oldest memory instruction whose pre-pass has not cleared. Nothing younger
+   than the pointer is dispatched to a compute unit or moves data.
+4. **Dispatch and execute.** ``mvu_seq`` dispatches one instruction per
+   cycle, in order, to its unit, and only when the unit accepts it in the same
+   cycle. Units work through their instructions in order, group by group, and
+   every step is approved by the scoreboard.
+5. **Retire.** Responses leave the retire table in order. A compute
+   instruction retires when it completes, since its flags and scalar result
+   are known only then. A memory instruction retires as soon as its pre-pass
+   has cleared, and its data phase may run on after the response. A slot is
+   freed once its instruction has both retired and completed.
+
+The architectural CSR copy is updated in retire order. After a kill or a trap
+the running copy is reloaded from it. A CSR instruction that touches
+``vxsat`` or ``vcsr`` waits at decode until every older instruction has
+completed, because saturation is known only at completion. After a
+fault-only-first load, decode waits until that load has committed, since its
+pre-pass decides the new vl.
+
+The instruction at the commit pointer may already move the elements its
+pre-pass has cleared, because those are written whatever the rest of the
+pre-pass finds. Once it has moved any element (a load group written, or a
+store burst sent), it counts as committed and a kill no longer flushes it.
+Without this rule a kill could flush ``vluxei64.v v8, (a0), v8`` after it had
+overwritten part of its own index register, and the restart would read loaded
+data as indices.
+
+Channels
+========
+
+Every channel is a valid/ready handshake unless its table says otherwise.
+The types are in ``mvu_pkg``.
+
+Issue and sequencer
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 12 18 36
+
+   * - Signal
+     - From
+     - To
+     - Type
+     - Meaning
+   * - ``disp_valid/ready``, ``disp_uop``
+     - issue
+     - seq
+     - ``uop_t``
+     - decoded instruction, one per cycle
+   * - ``disp_slot``
+     - seq
+     - issue
+     - slot index
+     - slot the uop takes if accepted this cycle
+   * - ``slot_info[8]``
+     - seq
+     - issue
+     - ``slot_info_t``
+     - per slot: complete, pre-pass done, fault or trim with cause, tval
+       and element, fflags, vxsat, scalar
+   * - ``commit_ptr``
+     - seq
+     - issue
+     - ``commit_ptr_t``
+     - the pointer slot and whether it counts as committed
+   * - ``retire_valid``, ``retire_slot``
+     - issue
+     - seq
+     - slot index, no ready
+     - the response of that slot has been transferred
+   * - ``flush``
+     - seq
+     - vrf, lsu_addr, lsu_data
+     - ``flush_t``, no ready
+     - in the cycle of ``kill_i``: every valid slot younger than the
+       pointer, and the pointer slot unless committed
+
+``uop_t`` carries everything a unit needs: unit and operation, SEW, LMUL and
+the EEWs of destination (``eew_d``), first source (``eew_a``, vs1 or scalar)
+and second source (``eew_b``, vs2), whether the destination is a mask, the
+effective vl (whole-register and mask accesses resolved), vstart, vm, vta,
+vma, register numbers, the scalar operand (already NaN-box checked for FP),
+the stride, the resolved frm (never DYN), vxrm and the memory fields. It also
+carries ``rd_groups`` and ``wr_groups``, the absolute masks of every group the
+instruction may read and write. ``rd_groups`` includes v0 when masked and vd
+when it is also a source. Both cover whole EMUL x NF ranges.
+
+Dispatch and operands
+---------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 12 18 36
+
+   * - Signal
+     - From
+     - To
+     - Type
+     - Meaning
+   * - ``unit_disp_valid[6]/ready``, ``unit_disp``
+     - seq
+     - units
+     - ``disp_t``
+     - slot and uop, one shared payload
+   * - ``rq_valid/ready``, ``rq``
+     - units
+     - seq
+     - ``op_req_t``
+     - operand request per requester (``rq_e``)
+   * - ``vrf_rq_valid/ready``, ``vrf_rq``
+     - seq
+     - vrf
+     - ``op_req_t``
+     - the same request, forwarded unchanged once approved
+   * - ``slot_older[8]``
+     - seq
+     - vrf
+     - bit matrix
+     - ``slot_older[i][j]`` = slot j is older than slot i
+   * - ``opnd_valid/ready``, ``opnd``
+     - vrf
+     - units
+     - ``opnd_t``
+     - operands of each request, in request order per requester
+   * - ``rd_done[9]``
+     - vrf
+     - seq
+     - ``rd_done_t``, no ready
+     - groups whose last read by a slot has been performed
+
+The requesters are ``RQ_IALU``, ``RQ_IMUL``, ``RQ_FMA``, ``RQ_FDIV`` and
+``RQ_PERM`` for the compute units, ``RQ_LPX`` (pre-pass index and mask
+reads) and ``RQ_LDX`` (data-phase index and mask reads) for ``mvu_lsu_addr``,
+and ``RQ_LDW`` (load write permission) and ``RQ_STD`` (store data) for
+``mvu_lsu_data``. Requests of one requester stay in order.
+
+.. list-table:: ``op_req_t``
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - Meaning
+   * - ``slot``, ``ctx``
+     - requesting slot, and the unit's own tag, returned unchanged
+   * - ``a``, ``b``, ``c``
+     - three operand selectors (``opnd_sel_t``)
+   * - ``mask_valid``, ``mask_base``
+     - deliver v0 bits ``mask_base`` to ``mask_base + 31`` (bit k is
+       element ``mask_base + k``)
+   * - ``mask_last``
+     - last use of the v0 group holding ``mask_base``
+   * - ``dst_valid``, ``dst_group``
+     - the group this step will write, checked for WAR and WAW
+
+.. list-table:: ``opnd_sel_t``
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - Meaning
+   * - ``valid``
+     - the operand is wanted
+   * - ``read``
+     - 1 reads ``group`` from the banks. 0 reuses the group this operand of
+       this requester read last, to spread one group over several beats.
+   * - ``group``
+     - absolute group number 0 to 63
+   * - ``last``
+     - the slot's last read of this group (releases WAR)
+   * - ``eew``, ``ratio``, ``part``, ``sext``
+     - spreading of a narrow source, below
+
+With ``ratio`` r > 0, beat ``part`` p holds source elements p x M to
+(p + 1) x M - 1 of the group, where M = (256 / eew) >> r. Each is placed at
+the position of a destination element of EEW eew << r and zero-extended, or
+sign-extended when ``sext`` is 1. With ratio 0 the group is delivered as it
+is. For example ``vwadd.vv`` at SEW 16 reads a source group of 16 elements
+once and gets it as two beats of 8 sign-extended 32-bit elements (ratio 1,
+parts 0 and 1). A request with only a destination is legal. Loads use it to
+get write permission, and the register file answers it with an empty
+``opnd_t``.
+
+Writes and completion
+---------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 12 18 36
+
+   * - Signal
+     - From
+     - To
+     - Type
+     - Meaning
+   * - ``wr_valid/ready``, ``wr``
+     - units
+     - vrf
+     - ``wr_req_t``
+     - one write port per unit (``wp_e``)
+   * - ``wr_done[6]``
+     - vrf
+     - seq
+     - ``wr_done_t``, no ready
+     - the bank write was performed this cycle
+   * - ``wr_credit[6]``
+     - vrf
+     - units
+     - pulse
+     - one write of that port was performed (for units that cannot stall)
+   * - ``cpl_valid[6]``, ``cpl``
+     - units
+     - seq
+     - ``cpl_t``, no ready
+     - the instruction has finished, with its fflags, vxsat and scalar
+
+A write is one of three kinds. ``WR_FULL`` writes a group with byte enables.
+``WR_NARROW`` writes half a group: lane l supplies 32 bits in
+``data[64l +: 32]`` with enables ``be[8l +: 4]``, and they land in half
+``half`` of the group, in lane 2 x half + l / 2, bytes 4 x (l mod 2) to
+4 x (l mod 2) + 3. ``WR_MASK`` writes mask bits ``data[31:0]`` with bit
+enables ``be[31:0]`` at bit ``bit_offset`` of the group. ``last`` marks the
+slot's final write to that group. There is one write per bank per cycle. A
+read granted in the cycle after ``wr_done`` sees the write. A unit reports
+completion only after the register file has performed its last write.
+
+Memory
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 12 18 36
+
+   * - Signal
+     - From
+     - To
+     - Type
+     - Meaning
+   * - ``prepass_valid``, ``prepass``
+     - lsu_addr
+     - seq
+     - ``prepass_t``, no ready
+     - pre-pass result: ``PP_CLEAR``, ``PP_FAULT`` (cause, tval, element)
+       or ``PP_TRIM`` (new vl)
+   * - ``moved_valid``, ``moved_slot``
+     - lsu_data
+     - seq
+     - slot index, no ready
+     - first irreversible move of a slot
+   * - ``txn_valid/ready``, ``txn``
+     - lsu_addr
+     - lsu_data
+     - ``mem_txn_t``
+     - one contiguous physical byte run, mapped onto consecutive bytes of
+       its register group
+   * - ``lsu_kill_busy``
+     - lsu_addr
+     - issue
+     - level
+     - TLB responses of flushed pre-passes are still owed
+   * - ``mem_idle`` (issue, seq), ``idle`` (lsu)
+     - units
+     - top
+     - level
+     - ANDed into ``idle_o``
+
+Element layout and register file
+================================
+
+Register r holds groups 2r (bytes 0 to 31) and 2r + 1 (bytes 32 to 63), and
+group numbers 0 to 63 are used as absolute addresses everywhere inside. At
+EEW e, element i of a register group lies in group (first group) +
+i div (256 / e), lane (i mod (256 / e)) div (64 / e), slot i mod (64 / e).
+Lane l holds bytes 8l to 8l + 7 of each group, which is the memory byte
+order, so unit-stride data needs only rotation. For example, element 5 of v2
+at SEW 32 is in group 4, lane 2, slot 1.
+
+Widening, narrowing and extension move data between lanes. That move happens
+in the operand queues (spreading) and at write-back (narrow writes), never
+inside a unit.
+
+Each lane slice holds four 1R1W banks of 16 x 64 bits, and a group uses the
+same bank in all four lanes. With ``r`` the register number (group >> 1):
+
+* bank = {r[4] ^ r[1], r[3] ^ r[2] ^ r[0]}
+* address in the bank = {r[4:2], group[0]}
+
+These are ``bank_of`` and ``bank_addr_of`` in ``mvu_pkg``. The hash puts
+these registers in each bank:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Bank
+     - Registers
+   * - 0
+     - v0 v5 v9 v12 v18 v23 v27 v30
+   * - 1
+     - v1 v4 v8 v13 v19 v22 v26 v31
+   * - 2
+     - v2 v7 v11 v14 v16 v21 v25 v28
+   * - 3
+     - v3 v6 v10 v15 v17 v20 v24 v29
+
+Two register groups of the same LMUL read in lockstep conflict when their
+registers at the same offset share a bank. The pairs below follow from the
+hash. Every pair not listed is conflict-free.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 20 65
+
+   * - LMUL
+     - Conflicting
+     - Pairs
+   * - 1 and below
+     - 112 of 496
+     - two registers of the same bank (table above)
+   * - 2
+     - 24 of 120
+     - v0/v12 v0/v18 v0/v30 v2/v14 v2/v16 v2/v28 v4/v8 v4/v22 v4/v26
+       v6/v10 v6/v20 v6/v24 v8/v22 v8/v26 v10/v20 v10/v24 v12/v18 v12/v30
+       v14/v16 v14/v28 v16/v28 v18/v30 v20/v24 v22/v26
+   * - 4
+     - 4 of 28
+     - v0/v12 v4/v8 v16/v28 v20/v24
+   * - 8
+     - 0 of 6
+     - none
+
+A plain "register modulo 4" mapping would make every aligned pair conflict
+from LMUL 4 up, because aligned groups share their low register bits.
+
+The operand arbiter grants each bank to the oldest requesting slot
+(``slot_older``), so a younger instruction never starves an older one. v0 is
+kept as a shadow copy beside the banks. A masked step gets its 32 mask bits
+with its operands and needs no bank read for them. v0 is still scoreboarded
+like any other register. Writes from all units pass a write arbiter with one
+write per bank per cycle. ``mvu_fma`` and ``mvu_imul`` cannot stall their
+pipelines, so they hold results in a write-back buffer and request operands
+only while ``wr_credit`` covers every result in flight.
+
+Scoreboard
+==========
+
+The scoreboard sits in ``mvu_seq`` and is kept per slot as group masks:
+
+* ``dst``, the groups the slot may write (``uop.wr_groups``);
+* ``rd_pend``, the groups it has still to read (``uop.rd_groups``), cleared
+  bit by bit by ``rd_done`` and all at once at completion;
+* ``written``, set by ``wr_done`` with ``last`` = 1;
+* ``complete``.
+
+A request of slot s is forwarded to the register file only when all of these
+hold:
+
+* RAW: for every source group g read with ``read`` = 1, and for the v0 group
+  of the mask, no valid slot t older than s has ``dst[t][g]`` and neither
+  ``written[t][g]`` nor ``complete[t]``;
+* WAW: the same condition for the destination group;
+* WAR: no valid slot t older than s has ``rd_pend[t][g]`` for the
+  destination group g.
+
+A read counts for WAR only at its last use (``last``, ``mask_last``). A v0
+group used as a mask is last used by the last step whose elements lie in it.
+The index and mask operands of a memory instruction are last used by its data
+phase, not by its pre-pass. These conditions only ever clear over time, so a
+request once approved stays valid while it waits for a bank.
+
+We check every older writer of a group instead of recording one producer per
+operand at dispatch. Two writers of one group can be in flight at once
+(``vfmacc.vf v8, f0, v16`` twice around a reader), a producer at LMUL 8 and
+one at LMUL 1 can cover the same group, and a segment load writes its fields'
+groups in an order that no single counter follows. A recorded producer or a
+per-register count gets each of these wrong, and the mask check gets them all
+right without special cases. A group that a short instruction skips (tail, vl
+0) is not in ``written``, but the slot becomes ``complete`` only after its
+last write, and any older writer that has not written the group still blocks
+the reader. A short producer therefore never hides an older long one.
+
+Because the checks are made when the operands are read, writes never wait on
+a hazard and a compute pipeline never stalls on one. Loads are the exception,
+since their data arrive late. A load group leaves the reorder buffer only
+after its write-permission request (``RQ_LDW``, destination only) has been
+approved. For readers in group order, the write that makes a group readable
+and the consumer's first read grant of it are at most 3 cycles apart.
+
+Unordered reduction tree
+========================
+
+``vfredusum`` and ``vfwredusum`` add in one fixed order, which the reference
+model copies. The widening forms first widen each element exactly and then
+use the tree at the doubled width, so in the description below W is SEW for
+the single-width forms and 2 x SEW for the widening ones. With n = 256 / W
+elements per group and k = 64 / W slots per lane, element i goes to
+accumulator j = i mod n, which belongs to lane j div k and slot j mod k.
+
+1. Each accumulator adds its elements in increasing i, that is across groups
+   in group order: a[j] = ((e[j] + e[j+n]) + e[j+2n]) + ...
+2. For each slot s, the lanes are added as
+   t[s] = (a[s] + a[k+s]) + (a[2k+s] + a[3k+s]).
+3. The slots are added pairwise by index.
+4. The scalar vs1[0] is added last.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 8 8 76
+
+   * - W
+     - n
+     - k
+     - Tree after the accumulators
+   * - 64
+     - 4
+     - 1
+     - r = (a0 + a1) + (a2 + a3), result = r + vs1[0]
+   * - 32
+     - 8
+     - 2
+     - t0 = (a0 + a2) + (a4 + a6), t1 = (a1 + a3) + (a5 + a7),
+       r = t0 + t1, result = r + vs1[0]
+   * - 16
+     - 16
+     - 4
+     - ts = (as + a(4+s)) + (a(8+s) + a(12+s)) for s = 0 to 3,
+       r = (t0 + t1) + (t2 + t3), result = r + vs1[0]
+
+For example, ``vfredusum.vs`` at SEW 64 with vl 10 and all elements active
+gives a0 = (e0 + e4) + e8, a1 = (e1 + e5) + e9, a2 = e2 + e6, a3 = e3 + e7,
+then ((a0 + a1) + (a2 + a3)) + vs1[0]. FP16 widening (``vfwredusum`` at SEW
+16) uses the W = 32 row on the FP32 values.
+
+Inactive and tail elements are skipped, never replaced by an identity. An
+add whose two inputs are both live rounds in the instruction's frm and raises
+flags as usual. A node with one live input passes it through without rounding
+and without flags, and a node with none is dead. When no element is active
+the result is vs1[0], canonicalized, with NV raised if it is a signaling NaN
+(see the interface document). With vl 0 nothing is written.
+
+Spike adds unordered sums in element order. Whole-program runs against Spike
+therefore use unordered FP reductions only on data whose sum is exact in any
+order, and the reference model checks the rest.
+
+Memory pipeline
+===============
+
+Pre-pass
+--------
+
+``mvu_lsu_addr`` takes memory instructions in program order. For each one it
+first walks the element addresses in element order, checks alignment, and
+requests one translation per page touched (4 KiB or 2 MiB, as the TLB says).
+TLB requests of several instructions are pipelined, up to 4 outstanding, so
+a TLB hit does not stall the stream. The pre-pass stops at the lowest
+faulting element i and reports ``PP_FAULT``, or ``PP_TRIM`` with vl = i for a
+fault-only-first load with i > 0. Otherwise it reports ``PP_CLEAR``. A trap
+response therefore leaves before the data phase moves the elements below i,
+and "elements below i written" still holds because those elements are
+committed. The pre-pass reads index and mask operands through ``RQ_LPX`` and
+does not release them for WAR.
+
+Translations gathered by the pre-pass are kept in a translation buffer, and
+the data phase uses only these, so it cannot fault. When an instruction
+touches more pages than the buffer holds (strided and indexed access), the
+pre-pass runs ahead of the same instruction's data phase by the buffer depth,
+and the commit pointer still waits for the whole pre-pass. The pre-pass
+engine and the data-phase address engine are separate, so a younger
+pre-pass waiting for index operands never blocks an older data phase.
+
+Data phase
+----------
+
+The address side turns each instruction into contiguous physical byte runs
+(``mem_txn_t``) for ``mvu_lsu_data``. That unit runs the data phases of up to
+four loads and four stores at once, in program order per kind. A 40-cycle
+memory needs about 46 beats in flight for 80 % of a channel, and a single
+``vle64.v`` at LMUL 8 has only 16. Reads use up to 32 AXI ids and return in
+any order into a reorder buffer, which is drained in order, realigned and
+written to the register file one group per cycle. Writes use one id, so
+writes to one address complete in program order. Bursts never cross 4 KiB,
+and write bursts have at least 3 beats where the access allows, since 16
+outstanding writes must cover the memory latency.
+
+Ordering
+--------
+
+The block keeps its own accesses in order by physical byte range. The
+pre-pass accumulates each instruction's ranges over every page it
+translates, so two virtual pages that alias one physical page are caught. A
+load does not issue a read overlapping an older store until that store's
+overlapping writes have their B responses. A store does not issue a write
+overlapping any older load that has not received all its data, whether or
+not that load has issued its reads yet.
+
+``vloxei`` (indexed-ordered loads) issues each element's read only after the
+previous element's data has returned, because other agents may observe the
+order. The unordered indexed loads (``vluxei``) go at full rate.
+
+For segment accesses the element order is segment by segment and field by
+field, so a fault in field f of segment i leaves the earlier fields of
+segment i written, as Spike does.
+
+Read and write response errors arrive after commit. Both raise the imprecise
+bus-error interrupt, and a load writes the data returned.
+
+Traps, kill and reset
+=====================
+
+Traps come only from decode (illegal instruction) and from the pre-pass
+(misaligned, page fault, access fault). A detected trap holds decode and
+dispatch of everything younger. The hold is released at ``kill_done_o``, so a
+fault found after a kill but before kill done responds and needs no second
+kill.
+
+In the cycle of ``kill_i``, ``mvu_seq`` computes the flush set from
+registered state: every valid slot younger than the commit pointer, and the
+pointer slot unless it counts as committed. ``mvu_issue`` truncates its retire
+table the same way from ``commit_ptr``, and flushes every decoded entry
+younger than the pointer's entry. With no valid pointer nothing decoded is
+flushed. No unit starts an irreversible action of an uncommitted instruction
+(a load group write or an AXI write burst) in a cycle where ``kill_i`` is
+high. Committed instructions complete and respond. ``kill_done_o`` follows
+the last committed response and the last TLB response owed to a flushed
+pre-pass, and the running CSR copy is reloaded from the architectural one.
+
+The correctness of the block rests on three invariants:
+
+* no element group is read before its producer writes it;
+* no instruction younger than an uncleared memory pre-pass writes
+  architectural state;
+* every accepted instruction gets exactly one response, in order, unless a
+  kill flushed it.
+
+Reset clears all control state in every unit and sets the CSRs to their reset
+values (vtype.vill set, vl 0). The register file banks, the v0 shadow copy,
+the reorder buffer and the store data buffers hold data only and are not
+reset. A buffer entry is read only after it has been filled, because the
+queue pointers start empty. A vector register read before software writes it
+returns an unknown value, which the RISC-V "V" Vector Extension allows
+(section 3.11, State of Vector Extension at Reset).

@@ -1,0 +1,180 @@
+=============
+Design review
+=============
+
+Before design work started, the architecture plan was reviewed by reviewers
+who had no part in it and had only the requirements and the plan. They looked
+for faults in ordinary operation, in limits, errors and mode changes, and in
+the budgets, and reported each with a case that fails. Rows R1 to R14 are
+their findings. A second review of the working contract between the units
+found S1 to S6. Every row was fixed in the plan before the RTL was written,
+except where the table gives a reason.
+
+A test name is ``<area>/<name>``, as listed for ``make test``. Rows whose test
+is "not yet written" are also in the known issues of the verification plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - ``vfmacc.vf v8, f0, v16``, ``vfadd.vv v24, v8, v9``,
+       ``vfmacc.vf v8, f1, v17``, ``vse64.v v8``. With one producer and one
+       count per register, the second ``vfmacc`` resets the count, so the
+       ``vfadd`` deadlocks or the store reads the first result.
+     - high
+     - Hazards are checked against every older writer of the group, by
+       group mask (see S3).
+     - ``seq/r1_two_producers``, ``top/r1``
+   * - R2
+     - A slow ``vfdiv.vv v8`` at e64 m8, then ``vadd.vi v8`` with vl 4, then
+       ``vse64.v v8`` with vl 64. Marking untouched groups done at completion
+       lets the store read v9 to v15 before the divide writes them.
+     - high
+     - A skipped group counts as written only once every older writer has
+       written it.
+     - ``seq/r2_skip``
+   * - R3
+     - An indexed load fills the read ids, ``vle64.v v8, (a0)`` waits behind
+       it, then ``vse64.v v24, (a0)`` writes first because it checked only
+       reads already issued. The load reads the new data.
+     - high
+     - A store waits for every older overlapping load that has not received
+       all its data, issued or not.
+     - ``lsu/r3_store_after_load``
+   * - R4
+     - (a) Masked ``vfadd.vv v8, v8, v16, v0.t`` at e64 m8 behind a load,
+       then ``vmflt.vf v0``. The compare rewrote v0 after the first step had
+       read it. (b) ``vluxei64.v v8, (a0), v4``, then ``vadd.vx v4, v4, t0``.
+       The pre-pass read released v4 before the data phase read it.
+     - high
+     - A read releases WAR only at its last use. The index and mask of a
+       memory instruction are last used by its data phase.
+     - ``seq/r4_mask_war``, ``seq/r4_index_war``
+   * - R5
+     - A saturating ``vsadd.vv``, then ``csrwi vxsat, 0``, then
+       ``csrr t0, vxsat``. Spike reads 0, the plan gave 1.
+     - medium
+     - A CSR instruction on ``vxsat`` or ``vcsr`` waits until every older
+       instruction has completed. The architectural copy updates in retire
+       order.
+     - ``issue/r5_vxsat``
+   * - R6
+     - ``vluxei64.v v8, (a0), v8`` at e64 m8 over 64 pages with a smaller
+       translation buffer. Elements 0 to 15 are written, a kill flushes it,
+       and the restart reads loaded data as indices.
+     - high
+     - The instruction at the commit pointer counts as committed once it
+       has moved any element, so a kill never flushes it.
+     - ``seq/r6_kill_moved``
+   * - R7
+     - A long ``vfsqrt.v``, then a load faulting at element 4, then a kill
+       before the trap response. The block hung or needed a second kill.
+     - medium
+     - A trap response may come between kill and kill done, and the core
+       needs no second kill for it.
+     - ``issue/r7_kill_trap``
+   * - R8
+     - ``csrwi vstart, 3``, vl 8, ``vle64ff.v`` with element 3 unmapped. The
+       plan trapped, Spike sets vl 3 and takes no trap.
+     - medium
+     - Only a fault on element 0 traps. Any later fault trims vl.
+     - ``lsu/ff_vstart3``
+   * - R9
+     - (a) ``vfredusum.vs`` with vl 0 wrote vd, Spike leaves it. (b) vl 4,
+       all elements masked off, vs1[0] a signaling NaN. Spike writes the
+       canonical NaN and raises NV, for the unordered sums only.
+     - medium
+     - vl 0 writes nothing. With no active element the unordered sums
+       canonicalize vs1[0] and raise NV for a signaling NaN, the ordered
+       sums, min and max pass it through.
+     - not yet written (``mvu_perm`` not built)
+   * - R10
+     - One load data phase at a time keeps 16 beats in flight against a
+       40-cycle memory, so a ``vle64``/``vse64`` copy at LMUL 8 reaches
+       40 % of a channel at best.
+     - high
+     - Up to four load and four store data phases at once, and the
+       pre-pass runs several instructions ahead with pipelined TLB
+       requests.
+     - ``make test``, ``top/copy_bw``
+   * - R11
+     - In-order responses hold a trap behind older work (seven LMUL 8
+       ``vfmacc`` give about 110 cycles, a divide about 500), so 64 cycles
+       from the TLB response cannot hold literally.
+     - medium
+     - The 64-cycle target is measured from the later of the TLB response
+       and the previous instruction's retirement. Both figures are
+       reported.
+     - ``top/fault_latency``
+   * - R12
+     - A reduction at LMUL 8 that waits for whole source groups first reads
+       16 cycles after its producer's first write, against 3.
+     - medium
+     - Reductions and slide-ups chain as in-order readers, slide-down with
+       a fixed lead, gathers and ``vcompress`` check each read.
+     - ``top/chain_latency`` for in-order readers. Reductions and slides
+       not yet written.
+   * - R13
+     - 1M operand sets for about 500 op, format and mode combinations is
+       about 500M sets, some 20 GB as files, far beyond CI.
+     - medium
+     - softfloatpy streams vectors through a pipe, sharded over the cores,
+       in its own target. CI runs a fixed-seed sample of every combination.
+     - ``make fpvec``, not yet written
+   * - R14
+     - The block is about 250,000 cells, and ``mvu_vrf``, ``mvu_fma``,
+       ``mvu_imul`` and ``mvu_lsu_data`` are 40,000 to 60,000 each, too big
+       for the layout flow in reasonable time.
+     - low
+     - Per-lane slices and depth parameters, so ``make pnr`` runs each unit
+       at reduced size from one config and SDC.
+     - ``make pnr``, not yet run
+   * - S1
+     - A ``vse`` retires before its writes are done, and a younger scalar
+       load to the same address reads the old data.
+     - high
+     - The core holds every scalar load, store, AMO and fence while
+       ``idle_o`` is low.
+     - ``top/scalar_order`` (core model)
+   * - S2
+     - A pre-pass finds a fault after a kill. Its trap hold stayed armed
+       after kill done, and decode stopped for good.
+     - high
+     - The trap hold is released at kill done.
+     - ``issue/s2_fault_after_kill``
+   * - S3
+     - ``vadd.vv v8, v16, v24`` at LMUL 8, then ``vadd.vv v9, v1, v2`` at
+       LMUL 1, then ``vadd.vv v0, v8, v16`` at LMUL 8. The reader recorded
+       the LMUL 8 instruction as the producer of its v8 operand and read v9
+       once that had written it, before the younger LMUL 1 write of v9.
+     - high
+     - The scoreboard checks every older writer by group mask.
+     - ``seq/s3_mixed_lmul``
+   * - S4
+     - ``vlseg8e64.v v8, (a0)`` writes the first group of every field
+       register before the second group of any. A counter that assumes
+       ascending group order reports groups as written too early or too
+       late.
+     - high
+     - Group masks instead of counters.
+     - ``seq/s4_segment_order`` (segment access not yet built)
+   * - S5
+     - Two virtual pages map one physical page. A load and an older store
+       through different aliases do not overlap virtually, so the load
+       passes the store.
+     - high
+     - Overlap is checked on physical byte ranges.
+     - ``lsu/alias_pages``
+   * - S6
+     - ``vloxei`` sends its element reads on several ids, so memory serves
+       them out of element order, and another agent can see the order.
+     - medium
+     - ``vloxei`` issues each element's read only after the previous
+       element's data has returned.
+     - in the test plan (indexed access not yet built)

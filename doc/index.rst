@@ -1,0 +1,16 @@
+==========
+Matera-VPU
+==========
+
+Matera-VPU is a RISC-V V 1.0 plus Zvfh vector unit with VLEN 512, four 64-bit
+lanes and up to eight instructions in flight. It sits beside one RV64 core.
+The specification is in four documents:
+
+* Matera-VPU port interface (``interface.rst``), what is seen at the ports
+  and in the CSRs;
+* Matera-VPU architecture (``architecture.rst``), the units, channels and
+  rules inside;
+* Design review (``design_review.rst``), the faults found in the plan and
+  their fixes;
+* Verification plan (``verification.rst``), the model, tests and cover
+  points.

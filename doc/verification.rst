@@ -1,0 +1,218 @@
+=================
+Verification plan
+=================
+
+We verify Matera-VPU at the top level against one transaction-level reference
+model, and give only the hardest units (``mvu_seq``, ``mvu_vrf``, the memory
+units, ``mvu_fma`` and ``mvu_fdiv``) testbenches of their own. Expected values
+always come from the model or from an independent implementation, never from
+the RTL. Assertions are on in every run.
+
+Reference model
+===============
+
+The reference model is written in SystemVerilog from the interface and
+architecture documents by engineers who have not read the RTL. It executes
+each accepted instruction on architectural state (32 vector registers, the
+vector CSRs, memory) and gives the expected response, register writes and
+memory contents. It implements the unordered reduction tree of the
+architecture document exactly. Its FP arithmetic is its own bit-accurate
+code, which is itself checked against softfloatpy vectors. Where the model
+and the RTL disagree, the specification decides which one is fixed.
+
+Testbench
+=========
+
+The top-level testbench surrounds ``mvu_top`` with models of the outside
+world:
+
+* a core that issues instructions with random gaps, applies random
+  backpressure on responses, raises kills after trap responses and at random
+  for interrupts, follows the kill protocol, and holds its own scalar
+  accesses while ``idle_o`` is low;
+* a TLB with 4 KiB and 2 MiB pages, injectable page and access faults,
+  random latency from 1 cycle and random request backpressure;
+* an AXI memory with random 20 to 200 cycle latency, backpressure on every
+  channel, out-of-order read ids with interleaved beats, and injectable
+  SLVERR and DECERR responses.
+
+Every test starts from random register-file and buffer contents and runs
+with a cycle watchdog. A test is run as ``<binary> +test=<name> +seed=<n>``
+and prints exactly one line, ``TEST PASSED`` or ``TEST FAILED: <reason>``.
+
+Invariants
+==========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Invariant
+     - How it is checked
+   * - No element group is read before its producer writes it.
+     - An assertion in ``mvu_seq`` recomputes the RAW condition from the
+       slot masks for every forwarded request. End to end, the model
+       compares every register write.
+   * - No instruction younger than an uncleared pre-pass writes
+       architectural state.
+     - Assertions flag a register write or an AXI write burst of a slot
+       that is not committed. After every kill the testbench compares
+       registers and memory with the model, which has applied only the
+       instructions that responded.
+   * - Every accepted instruction gets exactly one response, in order,
+       unless a kill flushed it.
+     - The core model keeps the accepted tags in a queue and matches each
+       response against its head. At ``kill_done_o`` the rest of the queue
+       counts as flushed. The watchdog catches a missing response.
+
+Spike comparison
+================
+
+Whole programs are written by the team in assembly and kept in
+``dv/tests/cases/``. They are built with ``riscv64-unknown-elf-gcc`` (Debian
+package gcc-riscv64-unknown-elf) and run on Spike with
+``--isa=rv64gcv_zvfh --log-commits``. The testbench replays the program's
+vector instructions and vector CSR accesses from the log, taking rs1 and rs2
+from the scalar register values the log implies, with memory preloaded from
+the program image and an identity-mapped TLB. Every vector register write and
+every change of ``vl``, ``vtype``, ``vstart``, ``vxsat``, ``vxrm`` and
+``fflags`` is compared with the log. Spike adds unordered FP sums in element
+order, so the programs use ``vfredusum`` and ``vfwredusum`` only on data whose
+sum is exact in any order. Logs are produced at run time and never
+committed.
+
+FP vectors
+==========
+
+``mvu_fma`` and ``mvu_fdiv`` are checked against softfloatpy. A generator
+draws operand sets per operation, format and rounding mode, at least 30 % of
+them from subnormals, zeros, infinities, NaNs and values near overflow,
+computes the expected result and flags with softfloatpy, and streams them
+through a pipe into the unit testbench. Every mismatch in value or flags is
+printed. The acceptance run uses one million sets per combination. Vectors
+are never written to the repository.
+
+Make targets
+============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 60 25
+
+   * - Target
+     - What it runs
+     - When
+   * - ``lint``
+     - Verilator ``-Wall`` and slang on the shipped build, every waiver with
+       a reason
+     - CI
+   * - ``test``
+     - unit and top-level tests on fixed seeds, with backpressure, errors,
+       kills and reset under traffic, and the measured targets
+     - CI
+   * - ``elab``
+     - Yosys reads the whole design and checks for latches, combinational
+       loops, undriven and multiply driven nets
+     - CI
+   * - ``model``
+     - Murphi models of the kill and commit protocol, checked with rumur
+     - outside CI
+   * - ``coverage``
+     - line and branch coverage (90 %) and the cover points below
+     - later
+   * - ``formal``
+     - SymbiYosys proofs of ordering, nothing lost or duplicated and
+       progress, at small sizes
+     - later
+   * - ``mutants``
+     - 30 one-line RTL faults, each run against the test that should catch
+       it
+     - later
+   * - ``fpvec``
+     - the full softfloatpy run, sharded over the cores
+     - later, outside CI
+   * - ``synth``
+     - synthesis and timing of the full-size design
+     - later
+   * - ``pnr``
+     - OpenROAD flow on ASAP7, units at reduced size from one config and SDC
+     - release, outside CI
+
+Cover points
+============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 55 35
+
+   * - ID
+     - What
+     - Where checked
+   * - C1
+     - An 8-field segment load resumes from a ``vstart`` in the middle of a
+       register.
+     - top, segment tests
+   * - C2
+     - A fault-only-first load faults at element 0 (trap) and at element 5
+       (vl 5, no trap), and at element ``vstart`` = 3.
+     - ``lsu/ff_vstart3``, top
+   * - C3
+     - Ordered reductions over NaN payloads and signed zeros, at every FP
+       SEW, and with no active element.
+     - ``mvu_perm`` tests, top
+   * - C4
+     - Widening FP16 FMA with subnormal inputs and results, in every
+       rounding mode.
+     - ``mvu_fma`` testbench, ``fpvec``
+   * - C5
+     - Masked instructions with vma = 0 and vl 0, and masked loads and
+       stores with ``vstart`` equal to and above vl. Nothing is written or
+       accessed, and ``vstart`` is cleared.
+     - top
+   * - C6
+     - Each failing case of the design review (R1 to R14, S1 to S6) occurs.
+     - the test named in the design review table
+   * - C7
+     - Two requests for the same bank in one cycle, for each bank, and
+       streamed operands of a conflicting pair at LMUL 2 and 4.
+     - ``mvu_vrf`` cover properties, top
+   * - C8
+     - A kill with the issue queue empty and full, during decode hold after
+       a trap, with a pre-pass waiting for the TLB, with the pointer
+       instruction moved, during a data phase, with a response held by
+       backpressure, between fault detection and its trap response, and
+       with TLB responses still owed.
+     - ``issue``, ``seq`` and top tests
+   * - C9
+     - Reset with AXI reads and writes and TLB requests outstanding and a
+       response held, then an issue in the first cycle after reset.
+     - top
+   * - C10
+     - 32 reads, 16 writes and 4 TLB requests outstanding, the issue queue
+       full, a burst ending at a 4 KiB boundary and an access over a 2 MiB
+       page.
+     - ``mvu_lsu_data`` cover properties, top
+   * - C11
+     - R and B errors, an error while the interrupt is high, and a clear in
+       the cycle of a new error.
+     - top
+   * - C12
+     - Every unsupported ``vtype`` case of ``vset*``, reserved ``frm`` on an
+       FP instruction, and an arithmetic instruction with ``vstart`` not
+       zero.
+     - ``issue`` tests, Spike programs
+
+Known issues
+============
+
+* ``mvu_imul``, ``mvu_fma``, ``mvu_fdiv`` and ``mvu_perm`` are not built.
+  Their instructions are answered with illegal instruction.
+* Fixed-point instructions are not yet built.
+* Strided, indexed and segment memory access are not yet built.
+* R9 and the reduction and slide parts of R12 have no test yet, because
+  ``mvu_perm`` is not built.
+* S4 and S6 have no test yet, because segment and indexed access are not
+  built.
+* ``make fpvec`` is not yet written (R13).
+* The coverage, formal and mutant targets are not yet in CI.
+* ``make pnr`` has not been run.

@@ -1,0 +1,68 @@
+#!/usr/bin/env bash
+# Build and run every testbench named in a test list and print the tally
+set -u
+list=${1:?test list}
+build=${BUILD:-build}/tests
+jobs=${JOBS:-$(nproc)}
+known=${KNOWN:-dv/known_failures.txt}
+mkdir -p "$build"
+
+mapfile -t lines < <(grep -v '^\s*#' "$list" | grep -v '^\s*$')
+benches=$(printf '%s\n' "${lines[@]}" | awk '{print $1}' | sort -u)
+
+build_bench() {
+  local bench=$1 name=${1##*/} out=$2
+  verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+    -O2 --x-assign unique --x-initial unique \
+    -f "dv/$bench/$name.f" --top-module "tb_$name" -Mdir "$out/$name" \
+    -o "tb_$name" > "$out/$name.build.log" 2>&1
+}
+export -f build_bench
+
+fail_build=()
+for bench in $benches; do
+  if ! build_bench "$bench" "$build"; then
+    echo "BUILD FAILED: $bench (log in $build/${bench##*/}.build.log)"
+    fail_build+=("$bench")
+  fi
+done
+
+run_one() {
+  local build=$1 bench=$2 test=$3 seed=$4; shift 4
+  local name=${bench##*/} log="$build/$name.$test.$seed.log"
+  if [ ! -x "$build/$name/tb_$name" ]; then
+    echo "FAIL $bench $test $seed (not built)"; return
+  fi
+  timeout 600 "$build/$name/tb_$name" +test="$test" +seed="$seed" \
+    +verilator+seed+"$seed" +verilator+rand+reset+2 "$@" > "$log" 2>&1
+  local rc=$?
+  if [ $rc -eq 0 ] && grep -q '^TEST PASSED' "$log" && ! grep -q -E '%Error|TEST FAILED' "$log"; then
+    echo "PASS $bench $test $seed"
+  else
+    echo "FAIL $bench $test $seed (rc $rc, log $log)"
+  fi
+}
+export -f run_one
+
+results=$(printf '%s\n' "${lines[@]}" | xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$@"' "$build")
+printf '%s\n' "$results" | sort
+
+passed=0; failed=0; expected=0; unexpected_pass=0
+while read -r verdict bench test seed _; do
+  key="$bench $test $seed"
+  listed=0
+  grep -q -F -x -e "$key" <(sed 's/\s*#.*//' "$known" 2>/dev/null | sed 's/\s*$//') && listed=1
+  if [ "$verdict" = PASS ]; then
+    passed=$((passed + 1))
+    [ $listed -eq 1 ] && { echo "NOTE: known failure now passes: $key"; unexpected_pass=$((unexpected_pass + 1)); }
+  elif [ $listed -eq 1 ]; then
+    expected=$((expected + 1)); echo "KNOWN ISSUE: $key"
+  else
+    failed=$((failed + 1))
+  fi
+done <<< "$results"
+
+
+echo "known issues that failed as listed: $expected"
+echo "$passed passed, $failed failed"
+[ $failed -eq 0 ]

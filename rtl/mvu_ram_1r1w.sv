@@ -1,0 +1,37 @@
+// One-read one-write RAM wrapper with bit write enables. The read is
+// synchronous, and a read of the address being written returns the old word.
+`include "mvu_assert.svh"
+
+module mvu_ram_1r1w #(
+  parameter int unsigned DEPTH = 16,
+  parameter int unsigned WIDTH = 64,
+  localparam int unsigned AddrW = $clog2(DEPTH)
+) (
+  input  logic             clk_i,
+  input  logic             rd_en_i,
+  input  logic [AddrW-1:0] rd_addr_i,
+  output logic [WIDTH-1:0] rd_data_o,
+  input  logic             wr_en_i,
+  input  logic [AddrW-1:0] wr_addr_i,
+  input  logic [WIDTH-1:0] wr_data_i,
+  input  logic [WIDTH-1:0] wr_mask_i
+);
+
+  // Flop implementation; a macro version replaces this body for layout
+  logic [WIDTH-1:0] mem_q[DEPTH];
+
+  always_ff @(posedge clk_i) begin
+    if (wr_en_i) begin
+      mem_q[wr_addr_i] <= (mem_q[wr_addr_i] & ~wr_mask_i) | (wr_data_i & wr_mask_i);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_en_i) begin
+      rd_data_o <= mem_q[rd_addr_i];
+    end
+  end
+
+  `MVU_ASSERT_INIT(DepthPowerOfTwo, DEPTH == (1 << AddrW))
+
+endmodule
