@@ -24,7 +24,7 @@ test:
 	BUILD=$(BUILD) bash dv/run_tests.sh dv/tests.list
 
 model:
-	$(MAKE) -C model BUILD=$(abspath $(BUILD))/model
+	$(MAKE) -C model BUILD=$(abspath $(BUILD))/model all counterexamples
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,250 @@
+Protocol models
+===============
+
+The commit, trap, kill and response protocol and the ordering of the block's
+own memory accesses are checked with two small Murphi models before their RTL
+settles. Both are run by the explicit-state checker rumur at the smallest size
+where requests collide. The first model treats the units as actors that
+exchange messages, and a message that a state does not expect is an error. The
+second steps the memory path one clock at a time, so it sees what two units do
+in the same cycle.
+
+Running them
+------------
+
+``make -C model`` generates C for every model into ``build/model`` (set
+``BUILD=`` to move it), compiles it with ``-O2 -mcx16`` and runs it. The target
+fails when a model reports an error, a deadlock or a liveness failure, or runs
+past five minutes. ``make -C model counterexamples`` rebuilds each model with
+one decision below turned off and fails unless every such variant produces its
+counterexample. Each decision is a boolean constant at the top of its model.
+
+Message model (commit_kill.m)
+-----------------------------
+
+The core issues four instructions, each an integer instruction, a memory
+instruction, a vector CSR instruction (vset* or Zicsr) or an illegal
+instruction. It takes responses when it likes, which is the backpressure, and
+kills once for an interrupt at any point and once after every trap response it
+takes. An issue transfer may coincide with a kill and is then discarded.
+
+mvu_issue is modelled with its issue queue, decode, the trap hold, the retire
+table, one response register and the running and architectural CSR copies.
+mvu_seq holds the slots with their dispatch, pre-pass, moved and completion
+state, and computes the commit pointer and the flush exactly as written in the
+interface specification. mvu_lsu_addr sends one TLB request per page in
+instruction order, and the TLB answers in request order with a page fault or a
+translation. The data phase moves one element per page once that page has
+cleared, under the commit rule. When the program has ended and the block is
+empty the model starts again, so a state with no way forward is reported as a
+deadlock.
+
+The model asserts that:
+
+* every response belongs to the oldest instruction still waiting, and no
+  instruction gets two,
+* no response reaches the core between a trap response and the following kill
+  done,
+* an instruction writes architectural state only when every older memory
+  instruction has cleared its pre-pass (the pointer may move pages it has
+  cleared),
+* a kill flushes the uncommitted instructions, and never one that has
+  moved data,
+* kill done comes only after a kill, and every TLB response after it is
+  awaited,
+* the running CSR copy equals the architectural copy plus the CSR
+  instructions not yet retired, and the two agree at kill done,
+* kill done is always reachable, and so is the end of the program.
+
+Pipeline model (memory_path.m)
+------------------------------
+
+Three instructions are loaded into slots at once, each a unit-stride load, a
+store or an integer instruction, in all 27 orders. Every memory instruction
+touches the same two elements on two pages, so all of them overlap. Every
+cycle the model takes its inputs (``kill_i``, ``resp_ready_i``, a TLB response,
+the R burst of any outstanding read, one B response) and updates every unit
+from the registered state of the cycle before. The rules are those of the
+interface specification and nothing more:
+
+* the pre-pass sends one TLB request per cycle in instruction order, and a
+  response arrives one or more cycles later,
+* the commit pointer and its committed bit are registers in mvu_seq, set from
+  ``prepass_valid`` and ``moved_valid``,
+* the flush is computed in the kill cycle from registered state,
+* a load issues a read for a cleared page when it is committed or is the
+  pointer, and only when no older store still has writes without a response,
+* the reorder buffer writes the register file in program and element order,
+  and the first such write is the load's move,
+* a store raises a write burst in program order on one AXI id when it is
+  committed or is the pointer, and only when every older load has received all
+  its data, and the first burst is the store's move,
+* AXI returns reads in any order and writes in order, and the data of a
+  flushed load is dropped on return.
+
+On top of the checks of the message model it asserts that a load writes the
+value of the youngest older store to that element, that memory ends with the
+value of the last store in program order, and that a flushed instruction has
+moved nothing.
+
+Results
+-------
+
+Both models pass with every decision on. The runs used two threads on a shared machine, so the times vary by about a third.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - Size
+     - States
+     - Rules fired
+     - Time
+   * - commit_kill
+     - 4 instructions, queue 2, 3 slots, 2 pages, 2 TLB requests
+     - 1,037,092
+     - 3,188,953
+     - 44 s
+   * - memory_path
+     - 3 instructions, 2 elements, 2 TLB requests, 2 write bursts
+     - 41,195
+     - 317,286
+     - 18 s
+
+What is left out
+----------------
+
+The models stop at the protocol. They leave out the chaining scoreboard and
+the register file (RAW, WAR and WAW), fault-only-first trimming, the wait of a
+vxsat or vcsr access for older completions, indexed, strided and segment
+addressing, the translation buffer depth, bus errors and the bus-error
+interrupt, ``idle_o``, reset in mid-traffic, and the burst splitting at 4 KiB.
+Queue, slot and TLB sizes are smaller than in the block (issue queue 8, slots
+8, four TLB requests), and the pipeline model starts with its instructions
+already in slots, since decode and issue are covered by the message model.
+Liveness is checked as "always reachable", which rumur supports. It does not
+prove that kill done comes under every schedule of the inputs.
+
+Decisions
+---------
+
+These rules were forced by the models where the interface specification was
+silent or, read literally, wrong. Each must go into the interface
+specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 50 42
+
+   * - Number
+     - Rule
+     - Reason
+   * - D1
+     - mvu_issue presents a response only for a committed entry. This holds
+       for every entry, including vset*, CSR and illegal entries and a memory
+       instruction whose pre-pass has faulted.
+     - A younger memory instruction whose pre-pass faults, or a vset* decoded
+       behind an uncleared load, otherwise responds after the older trap. A
+       response cannot be withdrawn once ``resp_valid_o`` is high.
+   * - D2
+     - A slot whose pre-pass has faulted is not freed before the next kill,
+       even when it has retired and completed, so it stays the commit
+       pointer. When that kill comes, every entry still in the retire table
+       is younger than the pointer and is flushed.
+     - A load that faults on element 0 completes at once. Freed after its trap
+       response, it leaves no pointer, so younger decoded entries look
+       committed, dispatch and respond, and the kill flushes nothing.
+   * - D3
+     - ``kill_done_o`` also waits for every outstanding TLB request of a
+       pre-pass that has stopped at a fault, not only for those of flushed
+       pre-passes. At kill done no TLB request is outstanding.
+     - A page that faults before the next page's request is answered leaves a
+       response owed to a committed instruction. mvu_lsu_addr starts afresh
+       after kill done and would take it for the next instruction's
+       translation.
+   * - D4
+     - ``moved_valid`` is raised in the cycle of the first irreversible move,
+       and mvu_seq sets the pointer's committed bit at that clock edge.
+     - With a one-cycle delay, a kill in the cycle after the first write
+       burst sees the pointer uncommitted and flushes a store that has
+       written memory.
+   * - D5
+     - The move is the cycle the valid of the first write burst (AW) or of
+       the first register-file write of a load group is raised, not its
+       handshake. mvu_lsu_data raises neither for a slot in ``flush_o`` of
+       the same cycle.
+     - A valid cannot be dropped before its handshake, so the action is
+       irreversible from the cycle it is raised. Acting on the flush one cycle
+       late lets a flushed store write memory.
+   * - D6
+     - A store waits for every older overlapping load that has not received
+       all its data, whether or not that load has issued its reads.
+     - Checking only outstanding reads lets the store write before a load
+       that is waiting for an older store, and the load then reads the
+       younger store's data.
+   * - D7
+     - An AXI read of a pointer load that is flushed before it moved may
+       still be outstanding at kill done. Its data is dropped on return, and
+       its id stays in use until then. Kill done does not wait for it.
+     - A read changes no state, so waiting for it would only delay the
+       restart. The model finds no order in which the dropped data is used.
+
+Counterexamples and tests
+-------------------------
+
+Each counterexample below was produced by the model with one decision turned
+off (``make -C model counterexamples``) and becomes a top-level test. Addresses
+are placed so that each vector access covers two 4 KiB pages, page 0 holding
+element 0 and page 1 the rest.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 47 47
+
+   * - Off
+     - Counterexample
+     - Test and expected result
+   * - D1
+     - ``vle64.v v8,(a0)`` with page 0 unmapped, then ``vsetvli t0,a1,e32,m1``
+       decoded while the TLB request is out. The load traps, then the
+       vsetvli retires before the core kills.
+     - Same sequence with a slow TLB. Expect one trap response (cause 13,
+       vstart 0, tval a0), no response for the vsetvli, vl unchanged after
+       kill done. Repeat with a second ``vle64.v v16,(a1)`` instead of the
+       vsetvli, also faulting: exactly one trap.
+   * - D2
+     - ``vle64.v v8,(a0)`` faulting on element 0, then ``vadd.vv v4,v5,v6``
+       decoded before the fault. The load's slot is freed after its trap
+       response, the vadd dispatches, writes v4 and retires.
+     - Same sequence with the core delaying its kill by 20 cycles after the
+       trap response. Expect v4 unchanged and no response for the vadd. Also
+       with ``vsetvli`` in place of the vadd.
+   * - D3
+     - ``vle64.v v8,(a0)`` with both TLB requests out and page 0 faulting.
+       The core kills after the trap, kill done comes, and the answer to the
+       page 1 request arrives with nobody waiting for it.
+     - Same sequence with a TLB latency of 30 cycles for page 1, followed
+       after kill done by ``vle64.v v16,(a2)`` on mapped pages. Expect
+       ``kill_done_o`` after the page 1 answer and v16 loaded from a2.
+   * - D4
+     - ``vse64.v v8,(a0)`` with page 1 slow. The first burst is raised for
+       page 0, and ``kill_i`` comes in the next cycle. The store is flushed
+       after writing memory.
+     - Same sequence with a kill in each of the first four cycles after the
+       first AWVALID. Expect the store to respond (retire, or trap when page
+       1 faults) before kill done and memory to hold v8 below the fault.
+   * - D5
+     - As D4 with ``kill_i`` in the cycle the first burst would be raised.
+       The store is flushed and still writes page 0.
+     - Kill in every cycle from the page 0 TLB answer to the first AWVALID.
+       Expect either no AW at all and no response, or the D4 result.
+   * - D6
+     - ``vse64.v v8,(a0)``, ``vle64.v v16,(a0)``, ``vse64.v v24,(a0)``. The
+       load waits for the first store's write responses, the second store
+       writes first, and v16 receives v24's data.
+     - Same sequence with B responses delayed and reads fast. Expect v16
+       equal to v8 and memory equal to v24 at the end.
+
+The first run of the message model, before D1, also produced the case of two
+faulting loads in a row. Both pre-passes ran ahead and both trap responses
+reached the core. It is covered by the second part of the D1 test.
