@@ -11,7 +11,8 @@ mapfile -t lines < <(grep -v '^\s*#' "$list" | grep -v '^\s*$')
 benches=$(printf '%s\n' "${lines[@]}" | awk '{print $1}' | sort -u)
 
 build_bench() {
-  local bench=$1 name=${1##*/} out=$2
+  local bench=$1 out=$2
+  local name=${bench##*/}
   verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
     -O2 --x-assign unique --x-initial unique \
     -f "dv/$bench/$name.f" --top-module "tb_$name" -Mdir "$out/$name" \
@@ -29,7 +30,8 @@ done
 
 run_one() {
   local build=$1 bench=$2 test=$3 seed=$4; shift 4
-  local name=${bench##*/} log="$build/$name.$test.$seed.log"
+  local name=${bench##*/}
+  local log="$build/$name.$test.$seed.log"
   if [ ! -x "$build/$name/tb_$name" ]; then
     echo "FAIL $bench $test $seed (not built)"; return
   fi

@@ -3,3 +3,5 @@
 lint_off -rule UNUSEDPARAM -file "*/mvu_pkg.sv"
 // The bank functions take a whole group number and use only the bits that pick a bank or an address
 lint_off -rule UNUSEDSIGNAL -file "*/mvu_pkg.sv" -match "*function variable*"
+// huge is the 2 MiB flag of the translation response; the generated C++ never uses it as a keyword
+lint_off -rule SYMRSVDWORD -file "*/mvu_pkg.sv" -match "*huge*"

@@ -592,21 +592,15 @@ package mvu_pkg;
     logic              last;
     logic              translated;
     logic [PPN_W-1:0]  ppn;
-    logic              huge;
+    logic              huge_page;
     logic              page_fault;
     logic              access_fault;
     tb_outcome_e       outcome;
   } tb_entry_t;
 
-  // Data unit: instructions in flight per kind, and its queued runs
+  // Data unit: instructions in flight per kind
   localparam int unsigned LSU_INSNS = 4;
   localparam int unsigned LSU_INSN_W = $clog2(LSU_INSNS);
-
-  typedef struct packed {
-    mem_txn_t              txn;
-    logic [LSU_INSN_W-1:0] entry;
-    logic [LSU_TAG_W-1:0]  tag;
-  } lsu_run_t;
 
   // Core interface
   typedef struct packed {

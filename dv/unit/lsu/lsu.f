@@ -1,0 +1,9 @@
++incdir+rtl
+rtl/mvu_pkg.sv
+rtl/mvu_fifo.sv
+rtl/mvu_ram_1r1w.sv
+rtl/mvu_lsu_addr.sv
+rtl/mvu_lsu_load.sv
+rtl/mvu_lsu_store.sv
+rtl/mvu_lsu_data.sv
+dv/unit/lsu/tb_lsu.sv

@@ -1,0 +1,1460 @@
+// Unit testbench of mvu_lsu_addr and mvu_lsu_data
+module tb_lsu;
+  import mvu_pkg::*;
+
+  localparam int unsigned MaxCycles = 400000;
+  localparam longint unsigned Va4k = 64'h0000_0000_1000_0000;
+  localparam longint unsigned Va2m = 64'h0000_0000_4000_0000;
+  localparam longint unsigned Pa2m = 64'h0000_0020_0000_0000;
+  localparam int unsigned Pages4k = 16;
+
+  typedef enum int {
+    OP_NORMAL,
+    OP_WHOLE,
+    OP_MASK,
+    OP_FF
+  } kind_e;
+
+  typedef struct {
+    bit              store;
+    kind_e           kind;
+    int              eew;
+    bit              vm;
+    int              vd;
+    int              regs;
+    longint unsigned base;
+    int              evl;
+    int              vstart;
+    // Progress
+    bit              dispatched;
+    bit              flushed;
+    int              slot;
+    bit              pp_seen;
+    pp_kind_e        pp_kind;
+    int              pp_elem;
+  } insn_t;
+
+  typedef struct {
+    bit              fault;
+    pp_kind_e        kind;
+    cause_e          cause;
+    longint unsigned tval;
+    int              elem;
+  } expect_t;
+
+  // Clock, reset and run control
+  logic clk = 1'b0;
+  // Reset starts released so that asserting it makes a real edge
+  logic rst_n = 1'b1;
+  always #5 clk = ~clk;
+
+  int unsigned cycle = 0;
+  string test_name;
+  int unsigned seed;
+  longint unsigned rng_state;
+
+  function automatic int unsigned rnd(int unsigned range);
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 7;
+    rng_state ^= rng_state << 17;
+    return (range == 0) ? 0 : int'((rng_state >> 11) % range);
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return rnd(100) < percent;
+  endfunction
+
+  task automatic fail(string reason);
+    $display("TEST FAILED: %s (cycle %0d)", reason, cycle);
+    $fatal(1, "%s", reason);
+  endtask
+
+  // Knobs set per test
+  int unsigned mem_lat_min = 20, mem_lat_max = 200;
+  int unsigned tlb_lat_max = 30;
+  int unsigned ready_percent = 75;
+  int unsigned vrf_lat_max = 4;
+  int unsigned err_percent = 0;
+  bit fixed_memory = 0;
+  bit random_kills = 0;
+  bit random_clears = 0;
+  int unsigned dispatch_percent = 80;
+
+  // DUT
+  logic disp_valid, disp_ready;
+  disp_t  disp;
+  flush_t flush;
+  logic   kill;
+  logic kill_busy, addr_idle, data_idle;
+  logic tlb_req_valid, tlb_req_ready;
+  tlb_req_t tlb_req;
+  logic tlb_rsp_valid;
+  tlb_rsp_t tlb_rsp;
+  logic prepass_valid;
+  prepass_t prepass;
+  logic [NUM_RQ-1:0] rq_valid, rq_ready, opnd_valid, opnd_ready;
+  op_req_t rq  [NUM_RQ];
+  opnd_t   opnd[NUM_RQ];
+  logic txn_valid, txn_ready;
+  mem_txn_t txn;
+  logic moved_valid;
+  logic [SLOT_W-1:0] moved_slot;
+  logic wr_valid, wr_ready;
+  wr_req_t wr;
+  logic cpl_valid;
+  cpl_t cpl;
+  logic ar_valid, ar_ready, r_valid, r_ready, aw_valid, aw_ready, w_valid, w_ready;
+  logic b_valid, b_ready;
+  axi_ar_t ar;
+  axi_r_t  r;
+  axi_aw_t aw;
+  axi_w_t  w;
+  axi_b_t  b;
+  logic irq, irq_clear;
+  logic [PADDR_W-1:0] irq_addr;
+
+  mvu_lsu_addr u_addr (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .disp_valid_i   (disp_valid),
+      .disp_ready_o   (disp_ready),
+      .disp_i         (disp),
+      .flush_i        (flush),
+      .kill_busy_o    (kill_busy),
+      .idle_o         (addr_idle),
+      .tlb_req_valid_o(tlb_req_valid),
+      .tlb_req_ready_i(tlb_req_ready),
+      .tlb_req_o      (tlb_req),
+      .tlb_rsp_valid_i(tlb_rsp_valid),
+      .tlb_rsp_i      (tlb_rsp),
+      .prepass_valid_o(prepass_valid),
+      .prepass_o      (prepass),
+      .px_rq_valid_o  (rq_valid[RQ_LPX]),
+      .px_rq_ready_i  (rq_ready[RQ_LPX]),
+      .px_rq_o        (rq[RQ_LPX]),
+      .px_opnd_valid_i(opnd_valid[RQ_LPX]),
+      .px_opnd_ready_o(opnd_ready[RQ_LPX]),
+      .px_opnd_i      (opnd[RQ_LPX]),
+      .dx_rq_valid_o  (rq_valid[RQ_LDX]),
+      .dx_rq_ready_i  (rq_ready[RQ_LDX]),
+      .dx_rq_o        (rq[RQ_LDX]),
+      .dx_opnd_valid_i(opnd_valid[RQ_LDX]),
+      .dx_opnd_ready_o(opnd_ready[RQ_LDX]),
+      .dx_opnd_i      (opnd[RQ_LDX]),
+      .txn_valid_o    (txn_valid),
+      .txn_ready_i    (txn_ready),
+      .txn_o          (txn)
+  );
+
+  mvu_lsu_data u_data (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .kill_i         (kill),
+      .flush_i        (flush),
+      .txn_valid_i    (txn_valid),
+      .txn_ready_o    (txn_ready),
+      .txn_i          (txn),
+      .moved_valid_o  (moved_valid),
+      .moved_slot_o   (moved_slot),
+      .lw_rq_valid_o  (rq_valid[RQ_LDW]),
+      .lw_rq_ready_i  (rq_ready[RQ_LDW]),
+      .lw_rq_o        (rq[RQ_LDW]),
+      .lw_opnd_valid_i(opnd_valid[RQ_LDW]),
+      .lw_opnd_ready_o(opnd_ready[RQ_LDW]),
+      .lw_opnd_i      (opnd[RQ_LDW]),
+      .sd_rq_valid_o  (rq_valid[RQ_STD]),
+      .sd_rq_ready_i  (rq_ready[RQ_STD]),
+      .sd_rq_o        (rq[RQ_STD]),
+      .sd_opnd_valid_i(opnd_valid[RQ_STD]),
+      .sd_opnd_ready_o(opnd_ready[RQ_STD]),
+      .sd_opnd_i      (opnd[RQ_STD]),
+      .wr_valid_o     (wr_valid),
+      .wr_ready_i     (wr_ready),
+      .wr_o           (wr),
+      .cpl_valid_o    (cpl_valid),
+      .cpl_o          (cpl),
+      .axi_ar_valid_o (ar_valid),
+      .axi_ar_ready_i (ar_ready),
+      .axi_ar_o       (ar),
+      .axi_r_valid_i  (r_valid),
+      .axi_r_ready_o  (r_ready),
+      .axi_r_i        (r),
+      .axi_aw_valid_o (aw_valid),
+      .axi_aw_ready_i (aw_ready),
+      .axi_aw_o       (aw),
+      .axi_w_valid_o  (w_valid),
+      .axi_w_ready_i  (w_ready),
+      .axi_w_o        (w),
+      .axi_b_valid_i  (b_valid),
+      .axi_b_ready_o  (b_ready),
+      .axi_b_i        (b),
+      .bus_err_irq_o  (irq),
+      .bus_err_addr_o (irq_addr),
+      .bus_err_clear_i(irq_clear),
+      .idle_o         (data_idle)
+  );
+
+  // Unused requester channels of this pair
+  for (genvar index = 0; index < NUM_RQ; index++) begin : g_unused_rq
+    if (index != RQ_LPX && index != RQ_LDX && index != RQ_LDW && index != RQ_STD) begin : g_tie
+      assign rq_valid[index] = 1'b0;
+      assign rq[index] = '0;
+      assign opnd_ready[index] = 1'b0;
+    end
+  end
+
+  // ------------------------------------------------------------------------
+  // Memory image, page table and register file image
+  // ------------------------------------------------------------------------
+  byte unsigned mem[longint unsigned];
+  byte unsigned ref_mem[longint unsigned];
+  byte unsigned vrf[2048];
+  byte unsigned ref_vrf[2048];
+
+  typedef struct {
+    longint unsigned ppn;
+    tlb_status_e     status;
+  } pte_t;
+
+  pte_t map4k[longint unsigned];
+  pte_t map2m[longint unsigned];
+
+  function automatic byte unsigned fresh_byte(longint unsigned pa);
+    longint unsigned mixed;
+    mixed = pa * 64'h9e37_79b9_7f4a_7c15;
+    return byte'(mixed >> 56);
+  endfunction
+
+  function automatic byte unsigned mem_read(longint unsigned pa);
+    return mem.exists(pa) ? mem[pa] : fresh_byte(pa);
+  endfunction
+
+  function automatic byte unsigned ref_read(longint unsigned pa);
+    return ref_mem.exists(pa) ? ref_mem[pa] : fresh_byte(pa);
+  endfunction
+
+  // Translation of one virtual address as the TLB model answers it
+  function automatic bit translate(longint unsigned va, output longint unsigned pa,
+                                   output tlb_status_e status, output bit huge_page,
+                                   output longint unsigned ppn);
+    longint unsigned vpn;
+    vpn = va >> 12;
+    huge_page = 0;
+    if (map2m.exists(vpn >> 9)) begin
+      status = map2m[vpn>>9].status;
+      ppn = map2m[vpn>>9].ppn | (vpn & 511);
+      pa = (map2m[vpn>>9].ppn << 12) | (va & 64'h1f_ffff);
+      huge_page = 1;
+    end else if (map4k.exists(vpn)) begin
+      status = map4k[vpn].status;
+      ppn = map4k[vpn].ppn;
+      pa = (ppn << 12) | (va & 64'hfff);
+    end else begin
+      status = TLB_PAGE_FAULT;
+      ppn = 0;
+      pa = 0;
+    end
+    return status == TLB_OK;
+  endfunction
+
+  function automatic bit mask_bit(input byte unsigned image[2048], int elem);
+    return image[elem/8][elem%8];
+  endfunction
+
+  // Expected pre-pass result, element by element as the specification walks
+  function automatic expect_t expect_of(insn_t insn);
+    expect_t result;
+    int bytes;
+    result.fault = 0;
+    result.kind = PP_CLEAR;
+    result.cause = CAUSE_LD_PAGE;
+    result.tval = 0;
+    result.elem = 0;
+    bytes = 1 << insn.eew;
+    for (int elem = insn.vstart; elem < insn.evl; elem++) begin
+      longint unsigned va, pa, ppn;
+      tlb_status_e status;
+      bit huge_page;
+      if (!insn.vm && !mask_bit(ref_vrf, elem)) continue;
+      va = insn.base + longint'(elem) * bytes;
+      if (va % bytes != 0) begin
+        result.fault = 1;
+        result.cause = insn.store ? CAUSE_ST_MISALIGN : CAUSE_LD_MISALIGN;
+      end else if (!translate(va, pa, status, huge_page, ppn)) begin
+        result.fault = 1;
+        if (status == TLB_PAGE_FAULT) begin
+          result.cause = insn.store ? CAUSE_ST_PAGE : CAUSE_LD_PAGE;
+        end else begin
+          result.cause = insn.store ? CAUSE_ST_ACCESS : CAUSE_LD_ACCESS;
+        end
+      end
+      if (result.fault) begin
+        result.tval = va;
+        result.elem = elem;
+        result.kind = (insn.kind == OP_FF && elem != 0) ? PP_TRIM : PP_FAULT;
+        return result;
+      end
+    end
+    return result;
+  endfunction
+
+  // Reference execution of one instruction
+  function automatic void ref_execute(insn_t insn);
+    expect_t expected;
+    int bytes, limit;
+    expected = expect_of(insn);
+    bytes = 1 << insn.eew;
+    limit = expected.fault ? expected.elem : insn.evl;
+    for (int elem = insn.vstart; elem < limit; elem++) begin
+      if (!insn.vm && !mask_bit(ref_vrf, elem)) continue;
+      for (int part = 0; part < bytes; part++) begin
+        longint unsigned va, pa, ppn;
+        tlb_status_e status;
+        bit huge_page;
+        int reg_byte;
+        va = insn.base + longint'(elem) * bytes + part;
+        void'(translate(va, pa, status, huge_page, ppn));
+        reg_byte = insn.vd * 64 + elem * bytes + part;
+        if (insn.store) ref_mem[pa] = ref_vrf[reg_byte];
+        else ref_vrf[reg_byte] = ref_read(pa);
+      end
+    end
+  endfunction
+
+  // ------------------------------------------------------------------------
+  // Program
+  // ------------------------------------------------------------------------
+  insn_t prog[$];
+  int next_insn = 0;
+
+  function automatic void setup_pages();
+    longint unsigned ppn;
+    map4k.delete();
+    map2m.delete();
+    // Sixteen 4 KiB pages on scattered frames, then an unmapped hole
+    for (int page = 0; page < Pages4k; page++) begin
+      ppn = 64'h80000 + 64'(page * 7 + rnd(3) * 200);
+      map4k[(Va4k>>12)+page] = '{ppn, TLB_OK};
+    end
+    // Two 2 MiB pages
+    map2m[Va2m>>21] = '{Pa2m >> 12, TLB_OK};
+    map2m[(Va2m>>21)+1] = '{(Pa2m >> 12) + 512 * 3, TLB_OK};
+  endfunction
+
+  function automatic insn_t blank_insn();
+    insn_t insn;
+    insn.store = 0;
+    insn.kind = OP_NORMAL;
+    insn.eew = 0;
+    insn.vm = 1;
+    insn.vd = 0;
+    insn.regs = 1;
+    insn.base = 0;
+    insn.evl = 0;
+    insn.vstart = 0;
+    insn.dispatched = 0;
+    insn.flushed = 0;
+    insn.slot = 0;
+    insn.pp_seen = 0;
+    insn.pp_kind = PP_CLEAR;
+    insn.pp_elem = 0;
+    return insn;
+  endfunction
+
+  function automatic int evl_bytes(insn_t insn);
+    return insn.evl << insn.eew;
+  endfunction
+
+  function automatic insn_t random_insn(int window_pages);
+    insn_t insn;
+    int bytes, vlmax, choice, span;
+    insn = blank_insn();
+    insn.store = chance(45);
+    choice = rnd(100);
+    insn.kind = choice < 70 ? OP_NORMAL : choice < 80 ? OP_WHOLE : choice < 90 ? OP_MASK : OP_FF;
+    if (insn.kind == OP_FF && insn.store) insn.kind = OP_NORMAL;
+    insn.eew = rnd(4);
+    insn.vm  = 1;
+    case (insn.kind)
+      OP_WHOLE: begin
+        insn.regs = 1 << rnd(4);
+        insn.evl  = (insn.regs * 64) >> insn.eew;
+      end
+      OP_MASK: begin
+        insn.eew  = 0;
+        insn.regs = 1;
+        insn.evl  = (rnd(513) + 7) / 8;
+      end
+      default: begin
+        insn.regs = 1 << rnd(4);
+        vlmax = (insn.regs * 64) >> insn.eew;
+        insn.evl = chance(30) ? vlmax : rnd(vlmax + 1);
+        insn.vm = chance(50);
+      end
+    endcase
+    insn.vstart = chance(20) ? rnd(insn.evl + 2) : 0;
+    do begin
+      insn.vd = insn.regs * rnd(32 / insn.regs);
+    end while (!insn.store && insn.vd == 0);
+    bytes = 1 << insn.eew;
+    span  = insn.evl * bytes;
+    if (chance(80)) begin
+      insn.base = Va4k + ((64'(rnd(window_pages * 4096 - span + 1))) & ~64'(bytes - 1));
+    end else begin
+      insn.base = Va2m + 64'h1f_f000 + ((64'(rnd(8192 - span + 1))) & ~64'(bytes - 1));
+    end
+    return insn;
+  endfunction
+
+  function automatic insn_t make_insn(bit store, kind_e kind, int eew, int regs, int vd,
+                                      longint unsigned base, int evl, int vstart, bit vm);
+    insn_t insn;
+    insn = blank_insn();
+    insn.store = store;
+    insn.kind = kind;
+    insn.eew = eew;
+    insn.regs = regs;
+    insn.vd = vd;
+    insn.base = base;
+    insn.evl = evl;
+    insn.vstart = vstart;
+    insn.vm = vm;
+    return insn;
+  endfunction
+
+  function automatic uop_t uop_of(insn_t insn);
+    uop_t uop;
+    int first_group, groups;
+    uop = '0;
+    uop.unit = UNIT_LSU;
+    uop.op = insn.store ? OP_W'(LSU_STORE) : OP_W'(LSU_LOAD);
+    uop.vl = VL_W'(insn.evl);
+    uop.vstart = VSTART_W'(insn.vstart);
+    uop.vm = insn.vm;
+    uop.vd = VREG_W'(insn.vd);
+    uop.scalar = insn.base;
+    uop.mem.mop = MOP_UNIT;
+    uop.mem.umop = insn.kind == OP_WHOLE ? UMOP_WHOLE : insn.kind == OP_MASK ? UMOP_MASK :
+        insn.kind == OP_FF ? UMOP_FF : UMOP_NORMAL;
+    uop.mem.nf = insn.kind == OP_WHOLE ? 3'(insn.regs - 1) : 3'd0;
+    uop.mem.eew = vsew_e'(insn.eew);
+    first_group = insn.vd * 2;
+    groups = (evl_bytes(insn) + 31) / 32;
+    for (int group = first_group; group < first_group + groups; group++) begin
+      if (insn.store) uop.rd_groups[group] = 1'b1;
+      else uop.wr_groups[group] = 1'b1;
+    end
+    if (!insn.vm) uop.rd_groups[1:0] = 2'b11;
+    return uop;
+  endfunction
+
+  // ------------------------------------------------------------------------
+  // Sequencer stub
+  // ------------------------------------------------------------------------
+  bit slot_valid[NUM_SLOTS];
+  int slot_insn[NUM_SLOTS];
+  longint slot_age[NUM_SLOTS];
+  bit slot_cleared[NUM_SLOTS];
+  bit slot_fault[NUM_SLOTS];
+  bit slot_moved[NUM_SLOTS];
+  logic [NUM_GROUPS-1:0] slot_dst[NUM_SLOTS];
+  logic [NUM_GROUPS-1:0] slot_rd_pend[NUM_SLOTS];
+  logic [NUM_GROUPS-1:0] slot_written[NUM_SLOTS];
+  logic [NUM_GROUPS-1:0] slot_granted[NUM_SLOTS];
+  longint age_counter = 0;
+  bit trap_hold = 0;
+  bit killing = 0;
+  int kill_timer = -1;
+  int presented = -1;
+  int unsigned kills_done = 0;
+  int unsigned faults_seen = 0;
+  int unsigned last_fault_rsp_cycle = 0;
+  int unsigned max_fault_latency = 0;
+  bit dispatch_enable = 1;
+  longint unsigned slot_busy_sum = 0;
+  longint unsigned life_sum[2] = '{0, 0};
+  int unsigned life_count[2] = '{0, 0};
+  int unsigned slot_start[NUM_SLOTS];
+
+  function automatic bit older(int first, int second);
+    return slot_age[first] < slot_age[second];
+  endfunction
+
+  function automatic int commit_pointer();
+    int pointer;
+    pointer = -1;
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (slot_valid[slot] && !slot_cleared[slot] && (pointer < 0 || older(slot, pointer))) begin
+        pointer = slot;
+      end
+    end
+    return pointer;
+  endfunction
+
+  function automatic logic [NUM_SLOTS-1:0] flush_slots();
+    logic [NUM_SLOTS-1:0] slots;
+    int pointer;
+    slots   = '0;
+    pointer = commit_pointer();
+    if (pointer >= 0) begin
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        if (slot_valid[slot] && older(pointer, slot)) slots[slot] = 1'b1;
+      end
+      if (!(slot_moved[pointer] || slot_fault[pointer])) slots[pointer] = 1'b1;
+    end
+    return slots;
+  endfunction
+
+  function automatic int free_slot();
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (!slot_valid[slot]) return slot;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit any_slot_valid();
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (slot_valid[slot]) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Requests still presented for slots that are gone
+  function automatic bit stale_requests();
+    foreach (rq_valid[index]) begin
+      if (rq_valid[index] && !slot_valid[rq[index].slot]) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Hazard check of a request against every older slot
+  function automatic bit request_clear(op_req_t request);
+    int slot;
+    logic [NUM_GROUPS-1:0] reads, writes;
+    slot   = request.slot;
+    reads  = '0;
+    writes = '0;
+    if (request.a.valid && request.a.read) reads[request.a.group] = 1'b1;
+    if (request.mask_valid) reads[request.mask_base/256] = 1'b1;
+    if (request.dst_valid) writes[request.dst_group] = 1'b1;
+    for (int other = 0; other < NUM_SLOTS; other++) begin
+      if (other == slot || !slot_valid[other] || !older(other, slot)) continue;
+      if (((reads | writes) & slot_dst[other] & ~slot_written[other]) != '0) return 0;
+      if ((writes & slot_rd_pend[other]) != '0) return 0;
+    end
+    return 1;
+  endfunction
+
+  typedef struct {
+    opnd_t       data;
+    int unsigned ready_at;
+  } opnd_entry_t;
+
+  op_req_t rq_queue[NUM_RQ][$];
+  opnd_entry_t opnd_queue[NUM_RQ][$];
+
+  function automatic opnd_t answer(op_req_t request);
+    opnd_t result;
+    result = '0;
+    result.slot = request.slot;
+    result.ctx = request.ctx;
+    if (request.a.valid) begin
+      for (int index = 0; index < GROUP_BYTES; index++) begin
+        result.a[8*index+:8] = vrf[request.a.group*32+index];
+      end
+    end
+    if (request.mask_valid) begin
+      for (int index = 0; index < MASK_STEP_W; index++) begin
+        result.mask[index] = mask_bit(vrf, int'(request.mask_base) + index);
+      end
+    end
+    return result;
+  endfunction
+
+  // ------------------------------------------------------------------------
+  // TLB model
+  // ------------------------------------------------------------------------
+  typedef struct {
+    tlb_req_t    req;
+    int unsigned ready_at;
+  } tlb_entry_t;
+
+  tlb_entry_t tlb_queue[$];
+  int unsigned tlb_last_at = 0;
+  int unsigned tlb_requests = 0;
+
+  // ------------------------------------------------------------------------
+  // AXI memory model
+  // ------------------------------------------------------------------------
+  typedef struct {
+    axi_ar_t     req;
+    int unsigned ready_at;
+    int          sent;
+    bit          error;
+  } read_burst_t;
+
+  typedef struct {
+    axi_aw_t            req;
+    int                 received;
+    logic [GROUP_W-1:0] data[$];
+    logic [31:0]        strb[$];
+    int unsigned        ready_at;
+    bit                 error;
+  } write_burst_t;
+
+  read_burst_t reads[$];
+  write_burst_t writes[$];
+  int r_current = -1;
+  int unsigned r_beats = 0, w_beats = 0;
+  int unsigned first_ar_cycle = 0, last_r_cycle = 0, first_aw_cycle = 0, last_w_cycle = 0;
+  int unsigned b_last_at = 0;
+  bit exp_irq = 0;
+  longint unsigned exp_irq_addr = 0;
+  int unsigned errors_sent = 0;
+
+  function automatic bit crosses_4k(longint unsigned addr, int len);
+    return ((addr & 64'hfff) + 64'(len + 1) * 32) > 4096;
+  endfunction
+
+  // ------------------------------------------------------------------------
+  // Reset of the models together with the block
+  // ------------------------------------------------------------------------
+  task automatic reset_models();
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      slot_valid[slot] = 0;
+    end
+    foreach (rq_queue[index]) rq_queue[index].delete();
+    foreach (opnd_queue[index]) opnd_queue[index].delete();
+    tlb_queue.delete();
+    reads.delete();
+    writes.delete();
+    r_current = -1;
+    trap_hold = 0;
+    killing = 0;
+    kill_timer = -1;
+    presented = -1;
+    exp_irq = 0;
+  endtask
+
+  // ------------------------------------------------------------------------
+  // One clock of every model
+  // ------------------------------------------------------------------------
+  always @(posedge clk) begin
+    cycle++;
+    if (!rst_n) begin
+      // Nothing may be offered or taken while in reset
+      if (disp_ready || tlb_req_valid || prepass_valid || txn_valid || moved_valid || wr_valid ||
+          cpl_valid || ar_valid || r_ready || aw_valid || w_valid || b_ready || irq ||
+          (rq_valid != '0) || (opnd_ready != '0) || txn_ready) begin
+        fail("valid or ready output high in reset");
+      end
+      disp_valid <= release_dispatch;
+      if (release_dispatch) begin
+        disp.slot <= '0;
+        disp.uop  <= uop_of(prog[0]);
+        presented = 0;
+        first_after_reset = 1;
+      end
+      kill <= 1'b0;
+      flush <= '0;
+      tlb_req_ready <= 1'b0;
+      tlb_rsp_valid <= 1'b0;
+      rq_ready <= '0;
+      opnd_valid <= '0;
+      wr_ready <= 1'b0;
+      ar_ready <= 1'b0;
+      r_valid <= 1'b0;
+      aw_ready <= 1'b0;
+      w_ready <= 1'b0;
+      b_valid <= 1'b0;
+      irq_clear <= 1'b0;
+    end else begin
+      step_models();
+    end
+  end
+
+  bit release_dispatch = 0;
+  bit first_after_reset = 0;
+
+  task automatic step_models();
+    logic [NUM_SLOTS-1:0] flushed;
+    flushed = '0;
+    if (first_after_reset) begin
+      if (!(disp_valid && disp_ready)) fail("dispatch not taken in the first cycle after reset");
+      first_after_reset = 0;
+      release_dispatch  = 0;
+    end
+
+    // Results of the previous cycle
+    // A flushed instruction is issued again after the kill, as the core would
+    if (kill) begin
+      int retry[$];
+      flushed = flush.slots;
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        if (flushed[slot] && slot_valid[slot]) begin
+          prog[slot_insn[slot]].flushed = 1;
+          retry.push_back(slot_insn[slot]);
+          slot_valid[slot] = 0;
+        end
+      end
+      retry.sort();
+      foreach (retry[index]) begin
+        insn_t again;
+        again = prog[retry[index]];
+        again.dispatched = 0;
+        again.flushed = 0;
+        again.pp_seen = 0;
+        prog.insert(next_insn + index, again);
+      end
+    end
+
+    if (prepass_valid) begin
+      int slot;
+      expect_t expected;
+      slot = prepass.slot;
+      if (flushed[slot]) begin
+        // Sent in the kill cycle; the flush was computed without it
+      end else if (!slot_valid[slot]) begin
+        fail($sformatf("pre-pass result for free slot %0d", slot));
+      end else begin
+        expected = expect_of(prog[slot_insn[slot]]);
+        if (prepass.kind != expected.kind ||
+          (expected.fault && (prepass.cause != expected.cause || prepass.tval != expected.tval ||
+                              int'(prepass.elem) != expected.elem))) begin
+          fail($sformatf(
+               "insn %0d pre-pass kind %0d cause %0d tval %h elem %0d, expected %0d %0d %h %0d",
+               slot_insn[slot],
+               prepass.kind,
+               prepass.cause,
+               prepass.tval,
+               prepass.elem,
+               expected.kind,
+               expected.cause,
+               expected.tval,
+               expected.elem
+               ));
+        end
+        prog[slot_insn[slot]].pp_seen = 1;
+        if (prepass.kind == PP_FAULT) begin
+          slot_fault[slot] = 1;
+          trap_hold = 1;
+          faults_seen++;
+          if (!killing && kill_timer < 0) kill_timer = rnd(10);
+          if (!(prepass.cause inside {CAUSE_LD_MISALIGN, CAUSE_ST_MISALIGN}) &&
+            cycle - last_fault_rsp_cycle > max_fault_latency) begin
+            max_fault_latency = cycle - last_fault_rsp_cycle;
+          end
+        end else begin
+          slot_cleared[slot] = 1;
+        end
+      end
+    end
+
+    if (moved_valid) begin
+      if (!slot_valid[moved_slot]) fail("moved for a free slot");
+      slot_moved[moved_slot] = 1;
+    end
+
+    if (cpl_valid && !flushed[cpl.slot]) begin
+      if (!slot_valid[cpl.slot]) fail("completion for a free slot");
+      if (!prog[slot_insn[cpl.slot]].pp_seen) fail("completion before pre-pass result");
+      life_sum[prog[slot_insn[cpl.slot]].store] += cycle - slot_start[cpl.slot];
+      life_count[prog[slot_insn[cpl.slot]].store]++;
+      slot_valid[cpl.slot] = 0;
+    end
+
+    if (disp_valid && disp_ready) begin
+      int slot;
+      slot = disp.slot;
+      slot_valid[slot] = 1;
+      slot_insn[slot] = presented;
+      slot_age[slot] = age_counter++;
+      slot_start[slot] = cycle;
+      slot_cleared[slot] = 0;
+      slot_fault[slot] = 0;
+      slot_moved[slot] = 0;
+      slot_dst[slot] = disp.uop.wr_groups;
+      slot_rd_pend[slot] = disp.uop.rd_groups;
+      slot_written[slot] = '0;
+      slot_granted[slot] = '0;
+      prog[presented].dispatched = 1;
+      prog[presented].slot = slot;
+      presented = -1;
+      next_insn++;
+    end
+
+    for (int slot = 0; slot < NUM_SLOTS; slot++) slot_busy_sum += slot_valid[slot];
+
+    // Register file writes
+    if (wr_valid && wr_ready) begin
+      if (!slot_valid[wr.slot] || prog[slot_insn[wr.slot]].store) fail("write from a bad slot");
+      if (!slot_granted[wr.slot][wr.group]) fail("write without permission");
+      if (wr.kind != WR_FULL) fail("load write is not WR_FULL");
+      for (int index = 0; index < GROUP_BYTES; index++) begin
+        if (wr.be[index]) vrf[wr.group*32+index] = wr.data[8*index+:8];
+      end
+      if (wr.last) slot_written[wr.slot][wr.group] = 1'b1;
+    end
+
+    // Requests into the stub
+    foreach (rq_valid[index]) begin
+      if (rq_valid[index] && rq_ready[index]) rq_queue[index].push_back(rq[index]);
+    end
+
+    // Operands taken by the block
+    foreach (opnd_valid[index]) begin
+      if (opnd_valid[index] && opnd_ready[index]) void'(opnd_queue[index].pop_front());
+    end
+
+    // Kill, and kill done once committed work is over
+    kill  <= 1'b0;
+    flush <= '0;
+    if (kill_timer == 0 && !killing) begin
+      kill <= 1'b1;
+      flush.valid <= 1'b1;
+      flush.slots <= flush_slots();
+      killing = 1;
+      kills_done++;
+      if (presented >= 0) presented = -1;
+      kill_timer = -1;
+    end else if (kill_timer > 0) begin
+      kill_timer--;
+    end
+    if (killing && !kill && !kill_busy && !any_slot_valid() && !stale_requests()) begin
+      killing   = 0;
+      trap_hold = 0;
+    end
+    if (random_kills && !killing && kill_timer < 0 && chance(1) && chance(40)) begin
+      kill_timer = 0;
+    end
+
+    // Hazard-checked forwarding, in order per requester
+    foreach (rq_queue[index]) begin
+      if (rq_queue[index].size() != 0) begin
+        op_req_t request;
+        request = rq_queue[index][0];
+        if (!slot_valid[request.slot]) begin
+          void'(rq_queue[index].pop_front());
+        end else if (request_clear(request)) begin
+          opnd_entry_t entry;
+          void'(rq_queue[index].pop_front());
+          if (request.a.valid && request.a.last) slot_rd_pend[request.slot][request.a.group] = 1'b0;
+          if (request.mask_valid && request.mask_last) begin
+            slot_rd_pend[request.slot][request.mask_base/256] = 1'b0;
+          end
+          if (request.dst_valid) slot_granted[request.slot][request.dst_group] = 1'b1;
+          entry.data = answer(request);
+          entry.ready_at = cycle + 1 + rnd(vrf_lat_max);
+          opnd_queue[index].push_back(entry);
+        end
+      end
+    end
+
+    // Operands of flushed slots may vanish
+    foreach (opnd_queue[index]) begin
+      if (opnd_queue[index].size() != 0 && !slot_valid[opnd_queue[index][0].data.slot] &&
+          !opnd_valid[index] && chance(
+              50
+          )) begin
+        void'(opnd_queue[index].pop_front());
+      end
+    end
+
+    foreach (opnd_queue[index]) begin
+      if (opnd_queue[index].size() != 0 && opnd_queue[index][0].ready_at <= cycle) begin
+        opnd_valid[index] <= 1'b1;
+        opnd[index] <= opnd_queue[index][0].data;
+      end else begin
+        opnd_valid[index] <= 1'b0;
+      end
+    end
+
+    foreach (rq_ready[index]) begin
+      rq_ready[index] <= (rq_valid[index] && !slot_valid[rq[index].slot]) || chance(ready_percent);
+    end
+    wr_ready <= chance(ready_percent);
+
+    // Dispatch
+    if (presented < 0 && dispatch_enable && !trap_hold && !killing && kill_timer < 0 &&
+        next_insn < prog.size() && free_slot() >= 0 && chance(
+            dispatch_percent
+        )) begin
+      presented = next_insn;
+      disp_valid <= 1'b1;
+      disp.slot  <= SLOT_W'(free_slot());
+      disp.uop   <= uop_of(prog[next_insn]);
+    end else if (presented < 0 || kill_timer == 0) begin
+      disp_valid <= 1'b0;
+    end
+
+    step_tlb();
+    step_axi();
+  endtask
+
+  task automatic step_tlb();
+    if (tlb_req_valid && tlb_req_ready) begin
+      tlb_entry_t  entry;
+      int unsigned at;
+      entry.req = tlb_req;
+      at = cycle + 1 + rnd(tlb_lat_max);
+      if (at <= tlb_last_at) at = tlb_last_at + 1;
+      entry.ready_at = at;
+      tlb_last_at = at;
+      tlb_queue.push_back(entry);
+      tlb_requests++;
+    end
+    tlb_req_ready <= chance(ready_percent);
+    tlb_rsp_valid <= 1'b0;
+    if (tlb_queue.size() != 0 && tlb_queue[0].ready_at <= cycle) begin
+      tlb_entry_t entry;
+      longint unsigned pa, ppn;
+      tlb_status_e status;
+      bit huge_page;
+      entry = tlb_queue.pop_front();
+      void'(translate({entry.req.vpn, 12'h0}, pa, status, huge_page, ppn));
+      tlb_rsp_valid <= 1'b1;
+      tlb_rsp.id <= entry.req.id;
+      tlb_rsp.ppn <= PPN_W'(ppn);
+      tlb_rsp.huge <= huge_page;
+      tlb_rsp.status <= status;
+      if (status != TLB_OK) last_fault_rsp_cycle = cycle + 1;
+    end
+  endtask
+
+  task automatic step_axi();
+    int outstanding_reads;
+    bit error_seen;
+    longint unsigned error_addr;
+    // Read addresses
+    if (ar_valid && ar_ready) begin
+      read_burst_t burst;
+      foreach (reads[index]) begin
+        if (reads[index].req.id == ar.id) fail("read id reused while outstanding");
+      end
+      if (ar.size != 3'd5 || ar.burst != AXI_BURST_INCR) fail("read burst not INCR size 5");
+      if (crosses_4k(ar.addr, int'(ar.len))) fail("read burst crosses 4 KiB");
+      burst.req = ar;
+      burst.ready_at = cycle +
+          (fixed_memory ? 40 : mem_lat_min + rnd(mem_lat_max - mem_lat_min + 1));
+      burst.sent = 0;
+      burst.error = chance(err_percent);
+      reads.push_back(burst);
+      if (r_beats == 0 && first_ar_cycle == 0) first_ar_cycle = cycle;
+    end
+    outstanding_reads = reads.size();
+    if (outstanding_reads > AXI_MAX_READS) fail("more than 32 reads outstanding");
+
+    // Read data, any id in any order
+    error_seen = 0;
+    if (r_valid && r_ready) begin
+      r_beats++;
+      last_r_cycle = cycle;
+      if (r.resp != AXI_RESP_OKAY) begin
+        errors_sent++;
+        error_seen = 1;
+        error_addr = reads[r_current].req.addr;
+      end
+      reads[r_current].sent++;
+      if (reads[r_current].sent == int'(reads[r_current].req.len) + 1) reads.delete(r_current);
+      r_current = -1;
+    end
+    if (r_current < 0) begin
+      int eligible[$];
+      foreach (reads[index]) begin
+        if (reads[index].ready_at <= cycle) eligible.push_back(index);
+      end
+      if (eligible.size() != 0 && (fixed_memory || chance(85))) begin
+        read_burst_t burst;
+        longint unsigned addr;
+        r_current = fixed_memory ? eligible[0] : eligible[rnd(eligible.size())];
+        burst = reads[r_current];
+        addr = burst.req.addr + 64'(burst.sent) * 32;
+        r_valid <= 1'b1;
+        r.id <= burst.req.id;
+        for (int index = 0; index < 32; index++) begin
+          r.data[8*index+:8] <= mem_read(addr + 64'(index));
+        end
+        r.resp <= burst.error ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+        r.last <= burst.sent == int'(burst.req.len);
+      end else begin
+        r_valid <= 1'b0;
+      end
+    end
+    ar_ready <= fixed_memory || chance(ready_percent);
+
+    // Write addresses and data
+    if (aw_valid && aw_ready) begin
+      write_burst_t burst;
+      if (aw.id != '0) fail("write id not 0");
+      if (aw.size != 3'd5 || aw.burst != AXI_BURST_INCR) fail("write burst not INCR size 5");
+      if (crosses_4k(aw.addr, int'(aw.len))) fail("write burst crosses 4 KiB");
+      burst.req = aw;
+      burst.received = 0;
+      burst.ready_at = 0;
+      burst.error = chance(err_percent);
+      writes.push_back(burst);
+      if (writes.size() > AXI_MAX_WRITES) fail("more than 16 writes outstanding");
+      if (first_aw_cycle == 0) first_aw_cycle = cycle;
+    end
+    if (w_valid && w_ready) begin
+      int target;
+      target = -1;
+      foreach (writes[index]) begin
+        if (target < 0 && writes[index].received <= int'(writes[index].req.len)) target = index;
+      end
+      if (target < 0) fail("write data without an address");
+      writes[target].data.push_back(w.data);
+      writes[target].strb.push_back(w.strb);
+      writes[target].received++;
+      w_beats++;
+      last_w_cycle = cycle;
+      if (w.last != (writes[target].received == int'(writes[target].req.len) + 1)) begin
+        fail("write last does not match the burst length");
+      end
+      if (w.last) begin
+        int unsigned at;
+        at = cycle + (fixed_memory ? 40 : mem_lat_min + rnd(mem_lat_max - mem_lat_min + 1));
+        if (at <= b_last_at) at = b_last_at + 1;
+        writes[target].ready_at = at;
+        b_last_at = at;
+      end
+    end
+    aw_ready <= fixed_memory || chance(ready_percent);
+    w_ready  <= fixed_memory || chance(ready_percent);
+
+    // Write responses in order; the memory is updated when the response leaves
+    if (b_valid && b_ready) begin
+      write_burst_t burst;
+      burst = writes.pop_front();
+      foreach (burst.data[beat]) begin
+        for (int index = 0; index < 32; index++) begin
+          if (burst.strb[beat][index]) begin
+            mem[burst.req.addr+64'(beat*32+index)] = burst.data[beat][8*index+:8];
+          end
+        end
+      end
+      if (burst.error) begin
+        errors_sent++;
+        if (!error_seen) error_addr = burst.req.addr;
+        error_seen = 1;
+      end
+    end
+    if (!b_valid || b_ready) begin
+      if (writes.size() != 0 && writes[0].ready_at != 0 && writes[0].ready_at <= cycle &&
+          (fixed_memory || chance(
+              85
+          ))) begin
+        b_valid <= 1'b1;
+        b.id <= '0;
+        b.resp <= writes[0].error ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+      end else begin
+        b_valid <= 1'b0;
+      end
+    end
+
+    // Bus error interrupt: the first error while low is kept, a clear drops it
+    if (error_seen && (!exp_irq || irq_clear)) begin
+      exp_irq = 1;
+      exp_irq_addr = error_addr;
+    end else if (irq_clear) begin
+      exp_irq = 0;
+    end
+    irq_clear <= random_clears && chance(3);
+  endtask
+
+  // ------------------------------------------------------------------------
+  // Checks of the interrupt against the expectation
+  // ------------------------------------------------------------------------
+  always @(negedge clk) begin
+    if (rst_n && (irq !== exp_irq || (exp_irq && irq_addr !== PADDR_W'(exp_irq_addr)))) begin
+      fail($sformatf(
+           "bus error irq %0b addr %h, expected %0b %h", irq, irq_addr, exp_irq, exp_irq_addr));
+    end
+  end
+
+  // ------------------------------------------------------------------------
+  // Test bodies
+  // ------------------------------------------------------------------------
+  task automatic init_state();
+    for (int index = 0; index < 2048; index++) begin
+      vrf[index] = byte'(rnd(256));
+    end
+    ref_vrf = vrf;
+    ref_mem = mem;
+  endtask
+
+  task automatic wait_done(int unsigned limit);
+    int unsigned start;
+    start = cycle;
+    while (!(next_insn >= prog.size() && presented < 0 && !any_slot_valid() && !killing &&
+             kill_timer < 0 && addr_idle && data_idle && writes.size() == 0 && reads.size() == 0)) begin
+      @(posedge clk);
+      if (cycle - start > limit) fail("watchdog: program did not finish");
+    end
+    repeat (5) @(posedge clk);
+  endtask
+
+  task automatic check_results(int first_insn);
+    for (int index = first_insn; index < prog.size(); index++) begin
+      if (prog[index].dispatched && !prog[index].flushed) begin
+        if (!prog[index].pp_seen) fail($sformatf("insn %0d has no pre-pass result", index));
+        ref_execute(prog[index]);
+      end
+    end
+    for (int index = 0; index < 2048; index++) begin
+      if (vrf[index] !== ref_vrf[index]) begin
+        fail($sformatf(
+             "register byte %0d (v%0d) is %h, expected %h",
+             index,
+             index / 64,
+             vrf[index],
+             ref_vrf[index]
+             ));
+      end
+    end
+    foreach (ref_mem[addr]) begin
+      if (mem_read(addr) !== ref_mem[addr]) begin
+        fail($sformatf("memory byte %h is %h, expected %h", addr, mem_read(addr), ref_mem[addr]));
+      end
+    end
+    foreach (mem[addr]) begin
+      if (mem[addr] !== ref_read(addr)) begin
+        fail($sformatf("memory byte %h written as %h, expected %h", addr, mem[addr], ref_read(addr)
+             ));
+      end
+    end
+  endtask
+
+  task automatic run_program(int unsigned limit);
+    int first;
+    first = next_insn;
+    init_state();
+    wait_done(limit);
+    check_results(first);
+  endtask
+
+  function automatic void add_random(int count, int window_pages);
+    for (int index = 0; index < count; index++) prog.push_back(random_insn(window_pages));
+  endfunction
+
+  // Directed cases
+  function automatic void add_eew_cases();
+    for (int eew = 0; eew < 4; eew++) begin
+      for (int masked = 0; masked < 2; masked++) begin
+        int vlmax;
+        vlmax = 512 >> eew;
+        prog.push_back(make_insn(
+                       1, OP_NORMAL, eew, 8, 8, Va4k + 64'(eew * 1024 + 8), vlmax, 0, !masked));
+        prog.push_back(make_insn(
+                       0, OP_NORMAL, eew, 8, 16, Va4k + 64'(eew * 1024 + 8), vlmax, 0, !masked));
+        prog.push_back(
+            make_insn(
+            0, OP_NORMAL, eew, 1, 24 + eew, Va4k + 64'h3000 - 64'(4 << eew), 64 >> eew, 0, !masked
+            ));
+      end
+    end
+  endfunction
+
+  function automatic void add_vstart_cases();
+    for (int eew = 0; eew < 4; eew++) begin
+      int vlmax;
+      vlmax = 256 >> eew;
+      prog.push_back(make_insn(
+                     0, OP_NORMAL, eew, 4, 4, Va4k + 64'h0ff0 - 64'(vlmax), vlmax, vlmax / 3, 1));
+      prog.push_back(make_insn(1, OP_NORMAL, eew, 4, 8, Va4k + 64'h2000, vlmax, vlmax - 1, 0));
+      prog.push_back(make_insn(0, OP_NORMAL, eew, 4, 12, Va4k + 64'h4000, vlmax, vlmax, 1));
+      prog.push_back(make_insn(0, OP_NORMAL, eew, 4, 16, Va4k + 64'h5000, vlmax, vlmax + 3, 0));
+      prog.push_back(make_insn(0, OP_NORMAL, eew, 4, 20, Va4k + 64'h6000, 0, 0, 1));
+    end
+  endfunction
+
+  function automatic void add_mask_cases();
+    prog.push_back(make_insn(1, OP_MASK, 0, 1, 5, Va4k + 64'h1ffb, 64, 0, 1));
+    prog.push_back(make_insn(0, OP_MASK, 0, 1, 6, Va4k + 64'h1ffb, 64, 0, 1));
+    prog.push_back(make_insn(0, OP_MASK, 0, 1, 7, Va4k + 64'h3001, 1, 0, 1));
+    prog.push_back(make_insn(0, OP_MASK, 0, 1, 9, Va4k + 64'h3101, 13, 5, 1));
+    prog.push_back(make_insn(1, OP_MASK, 0, 1, 9, Va4k + 64'h3201, 33, 2, 1));
+  endfunction
+
+  function automatic void add_whole_cases();
+    for (int regs = 1; regs <= 8; regs *= 2) begin
+      prog.push_back(make_insn(
+                     1, OP_WHOLE, 3, regs, regs, Va4k + 64'h1000 - 64'(regs * 16), regs * 8, 0, 1));
+      prog.push_back(make_insn(
+                     0,
+                     OP_WHOLE,
+                     0,
+                     regs,
+                     regs * 2 % 32 == 0 ? regs : regs * 2,
+                     Va4k + 64'h1000 - 64'(regs * 16),
+                     regs * 64,
+                     0,
+                     1
+                     ));
+      prog.push_back(make_insn(
+                     0,
+                     OP_WHOLE,
+                     1,
+                     regs,
+                     24 - (24 % regs) + 0,
+                     Va4k + 64'h5000 + 64'(regs * 2),
+                     regs * 32,
+                     regs * 5,
+                     1
+                     ));
+    end
+  endfunction
+
+  // Unmapped neighbours: page 16 after the 4 KiB window and the third 2 MiB page
+  function automatic void add_fault_cases();
+    longint unsigned edge_4k, edge_2m;
+    edge_4k = Va4k + 64'(Pages4k) * 4096;
+    edge_2m = Va2m + 64'h40_0000;
+    // First element faults
+    prog.push_back(make_insn(0, OP_NORMAL, 3, 8, 8, edge_4k, 64, 0, 1));
+    // Middle element
+    prog.push_back(make_insn(0, OP_NORMAL, 2, 8, 8, edge_4k - 64'd200, 128, 0, 1));
+    // Last element
+    prog.push_back(make_insn(1, OP_NORMAL, 1, 8, 8, edge_4k - 64'd510, 256, 0, 1));
+    // The same on the 2 MiB page edge
+    prog.push_back(make_insn(1, OP_NORMAL, 3, 8, 16, edge_2m, 64, 0, 1));
+    prog.push_back(make_insn(0, OP_NORMAL, 0, 8, 16, edge_2m - 64'd300, 512, 0, 1));
+    prog.push_back(make_insn(0, OP_NORMAL, 3, 8, 24, edge_2m - 64'd504, 64, 0, 1));
+    // Masked: the first active element is in the faulting page
+    prog.push_back(make_insn(0, OP_NORMAL, 0, 8, 24, edge_4k - 64'd40, 512, 0, 0));
+    // Access fault in the middle of the window
+    prog.push_back(make_insn(1, OP_NORMAL, 3, 8, 8, Va4k + 64'h6f00, 64, 0, 1));
+    prog.push_back(make_insn(0, OP_NORMAL, 3, 8, 8, Va4k + 64'h8000, 64, 0, 1));
+  endfunction
+
+  function automatic void add_ff_cases();
+    longint unsigned edge_4k;
+    edge_4k = Va4k + 64'(Pages4k) * 4096;
+    // Element 0 faults and traps
+    prog.push_back(make_insn(0, OP_FF, 3, 8, 8, edge_4k, 64, 0, 1));
+    // Element 5 faults and trims vl
+    prog.push_back(make_insn(0, OP_FF, 3, 8, 16, edge_4k - 64'd40, 64, 0, 1));
+    // vstart 3 with element 3 unmapped trims vl to 3
+    prog.push_back(make_insn(0, OP_FF, 3, 1, 24, edge_4k - 64'd24, 8, 3, 1));
+    // Clean fault-only-first
+    prog.push_back(make_insn(0, OP_FF, 1, 2, 26, Va4k + 64'h100, 64, 0, 0));
+  endfunction
+
+  function automatic void add_misaligned_cases();
+    prog.push_back(make_insn(0, OP_NORMAL, 1, 1, 8, Va4k + 64'h101, 32, 0, 1));
+    prog.push_back(make_insn(1, OP_NORMAL, 2, 2, 10, Va4k + 64'h202, 32, 0, 0));
+    prog.push_back(make_insn(0, OP_NORMAL, 3, 4, 12, Va4k + 64'h304, 32, 7, 1));
+    prog.push_back(make_insn(1, OP_WHOLE, 3, 2, 16, Va4k + 64'h404, 16, 0, 1));
+    prog.push_back(make_insn(0, OP_FF, 3, 1, 20, Va4k + 64'h501, 8, 0, 1));
+    prog.push_back(make_insn(0, OP_FF, 3, 1, 21, Va4k + 64'h601, 8, 2, 1));
+    prog.push_back(make_insn(0, OP_NORMAL, 0, 1, 22, Va4k + 64'h701, 64, 0, 1));
+  endfunction
+
+  task automatic run_test();
+    int unsigned limit;
+    limit = 200000;
+    setup_pages();
+    case (test_name)
+      "random": add_random(300, 6);
+      "eew": add_eew_cases();
+      "masked": begin
+        for (int index = 0; index < 150; index++) begin
+          insn_t insn;
+          insn = random_insn(4);
+          if (insn.kind == OP_NORMAL || insn.kind == OP_FF) insn.vm = 0;
+          prog.push_back(insn);
+        end
+      end
+      "vstart": begin
+        add_vstart_cases();
+        for (int index = 0; index < 100; index++) begin
+          insn_t insn;
+          insn = random_insn(4);
+          insn.vstart = rnd(insn.evl + 1);
+          prog.push_back(insn);
+        end
+      end
+      "mask_ls": begin
+        add_mask_cases();
+        for (int index = 0; index < 60; index++) begin
+          insn_t insn;
+          insn = random_insn(2);
+          if (insn.kind != OP_MASK) begin
+            insn.kind = OP_MASK;
+            insn.eew = 0;
+            insn.regs = 1;
+            insn.vm = 1;
+            insn.evl = (rnd(513) + 7) / 8;
+            insn.vstart = chance(20) ? rnd(insn.evl + 1) : 0;
+          end
+          prog.push_back(insn);
+        end
+      end
+      "whole": begin
+        add_whole_cases();
+        for (int index = 0; index < 60; index++) begin
+          insn_t insn;
+          insn = random_insn(4);
+          insn.kind = OP_WHOLE;
+          insn.vm = 1;
+          insn.evl = (insn.regs * 64) >> insn.eew;
+          prog.push_back(insn);
+        end
+      end
+      "ff": add_ff_cases();
+      "page_fault": begin
+        // Page 7 gives an access fault
+        map4k[(Va4k>>12)+7] = '{map4k[(Va4k>>12)+7].ppn, TLB_ACCESS_FAULT};
+        map4k[(Va4k>>12)+8] = '{map4k[(Va4k>>12)+8].ppn, TLB_ACCESS_FAULT};
+        add_fault_cases();
+      end
+      "misaligned": add_misaligned_cases();
+      "alias": begin
+        // Pages 2 and 9 share one frame
+        map4k[(Va4k>>12)+9] = map4k[(Va4k>>12)+2];
+        prog.push_back(make_insn(1, OP_NORMAL, 3, 8, 8, Va4k + 64'h2100, 64, 0, 1));
+        prog.push_back(make_insn(0, OP_NORMAL, 3, 8, 16, Va4k + 64'h9100, 64, 0, 1));
+        prog.push_back(make_insn(0, OP_NORMAL, 0, 8, 24, Va4k + 64'h9080, 256, 0, 1));
+        prog.push_back(make_insn(1, OP_NORMAL, 1, 4, 4, Va4k + 64'h2080, 128, 0, 1));
+        prog.push_back(make_insn(0, OP_NORMAL, 2, 2, 2, Va4k + 64'h90c0, 32, 0, 1));
+        for (int index = 0; index < 80; index++) begin
+          insn_t insn;
+          insn = random_insn(1);
+          insn.base = insn.base + (chance(50) ? 64'h2000 : 64'h9000);
+          prog.push_back(insn);
+        end
+      end
+      "order": begin
+        // Long loads fill the reorder buffer, then a load and a store meet on one range
+        mem_lat_min = 150;
+        mem_lat_max = 200;
+        for (int index = 0; index < 4; index++) begin
+          prog.push_back(
+              make_insn(
+              0, OP_NORMAL, 3, 8, 8 * (index % 3 + 1), Va4k + 64'h4000 + 64'(index * 512), 64, 0, 1
+              ));
+        end
+        prog.push_back(make_insn(0, OP_NORMAL, 3, 8, 8, Va4k + 64'h1000, 64, 0, 1));
+        prog.push_back(make_insn(1, OP_NORMAL, 3, 8, 24, Va4k + 64'h1000, 64, 0, 1));
+        prog.push_back(make_insn(1, OP_NORMAL, 0, 8, 16, Va4k + 64'h1100, 512, 0, 1));
+        prog.push_back(make_insn(0, OP_NORMAL, 1, 4, 4, Va4k + 64'h1000, 128, 0, 1));
+        add_random(100, 1);
+      end
+      "bus_error": begin
+        err_percent   = 10;
+        random_clears = 1;
+        add_random(150, 6);
+      end
+      "flush": begin
+        random_kills = 1;
+        add_random(300, 4);
+        prog[50].base  = Va4k + 64'(Pages4k) * 4096 - 64'd8;
+        prog[120].base = Va4k + 64'(Pages4k) * 4096 - 64'd24;
+      end
+      "reset": begin
+        add_random(80, 4);
+        fork
+          begin
+            repeat (400 + rnd(600)) @(posedge clk);
+            #1 rst_n = 1'b0;
+          end
+        join_none
+        init_state();
+        while (rst_n) begin
+          @(posedge clk);
+          if (cycle > limit) fail("watchdog before reset");
+        end
+        repeat (3) @(posedge clk);
+        reset_models();
+        // Continue from the image the block left behind
+        prog.delete();
+        next_insn = 0;
+        add_random(120, 4);
+        // Present an access for the first cycle after reset
+        release_dispatch = 1;
+        @(posedge clk);
+        @(negedge clk);
+        rst_n = 1'b1;
+        wait_reset_program(limit);
+        return;
+      end
+      "bandwidth": begin
+        run_bandwidth();
+        return;
+      end
+      default: fail({"unknown test ", test_name});
+    endcase
+    run_program(limit);
+  endtask
+
+  task automatic wait_reset_program(int unsigned limit);
+    ref_vrf = vrf;
+    ref_mem = mem;
+    wait_done(limit);
+    check_results(0);
+  endtask
+
+  // Copy kernel: vle64/vse64 at LMUL 8 against a fixed 40-cycle memory
+  task automatic run_bandwidth();
+    int unsigned iterations, start, read_window, write_window;
+    real read_rate, write_rate;
+    iterations = 64;
+    fixed_memory = 1;
+    ready_percent = 100;
+    dispatch_percent = 100;
+    vrf_lat_max = 0;
+    tlb_lat_max = 2;
+    map2m[Va2m>>21] = '{Pa2m >> 12, TLB_OK};
+    for (int index = 0; index < int'(iterations); index++) begin
+      int vd;
+      vd = 8 * (1 + index % 3);
+      prog.push_back(make_insn(0, OP_NORMAL, 3, 8, vd, Va2m + 64'(index * 512), 64, 0, 1));
+      prog.push_back(make_insn(
+                     1, OP_NORMAL, 3, 8, vd, Va2m + 64'h10_0000 + 64'(index * 512), 64, 0, 1));
+    end
+    start = cycle;
+    run_program(100000);
+    read_window = last_r_cycle - first_ar_cycle + 1;
+    write_window = last_w_cycle - first_aw_cycle + 1;
+    read_rate = real'(r_beats) * 32.0 / real'(read_window);
+    write_rate = real'(w_beats) * 32.0 / real'(write_window);
+    $display(
+        "copy bandwidth: read %0.2f B/cycle (%0.1f%%), write %0.2f B/cycle (%0.1f%%), %0d cycles",
+        read_rate, read_rate * 100.0 / 32.0, write_rate, write_rate * 100.0 / 32.0, cycle - start);
+    $display("slots busy %0.2f on average, load life %0d, store life %0d cycles",
+             real'(slot_busy_sum) / real'(cycle - start), life_sum[0] / life_count[0],
+             life_sum[1] / life_count[1]);
+    if (read_rate < 0.8 * 32.0 || write_rate < 0.8 * 32.0) begin
+      fail("copy bandwidth below 80% of 32 bytes per cycle");
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    rng_state = 64'h2545_f491_4f6c_dd1d ^ (64'(seed) << 17) ^ 64'(seed);
+    for (int index = 0; index < 10; index++) void'(rnd(2));
+    disp_valid = 1'b0;
+    kill = 1'b0;
+    flush = '0;
+    irq_clear = 1'b0;
+    #1 rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    #1 rst_n = 1'b1;
+    run_test();
+    if (test_name != "bandwidth") begin
+      $display("%0d instructions, %0d faults, %0d kills, %0d bus errors, %0d TLB requests",
+               prog.size(), faults_seen, kills_done, errors_sent, tlb_requests);
+    end
+    if (faults_seen != 0)
+      $display("longest fault answer %0d cycles after its TLB response", max_fault_latency);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  initial begin
+    #(64'(MaxCycles) * 10);
+    fail("cycle watchdog expired");
+  end
+
+endmodule

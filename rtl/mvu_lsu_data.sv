@@ -1,0 +1,254 @@
+// Data unit of the load-store path, the block's AXI4 master. Physical runs
+// from mvu_lsu_addr go to the load side or the store side, which keep up to
+// four instructions each in flight and order themselves against each other by
+// physical byte range. Here we also pick one first move and one completion per
+// cycle and keep the bus error interrupt.
+`include "mvu_assert.svh"
+
+module mvu_lsu_data
+  import mvu_pkg::*;
+#(
+    parameter int unsigned ROB_DEPTH = 64,
+    parameter int unsigned RUN_DEPTH = 8,
+    parameter int unsigned MAX_READ_BEATS = 16,
+    parameter int unsigned MAX_WRITE_BEATS = 16
+) (
+    input logic   clk_i,
+    // Ready outputs are gated with the reset, so nothing is taken while in reset
+    /* verilator lint_off SYNCASYNCNET */
+    input logic   rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input logic   kill_i,
+    input flush_t flush_i,
+
+    // Runs from the address unit
+    input  logic     txn_valid_i,
+    output logic     txn_ready_o,
+    input  mem_txn_t txn_i,
+
+    // First irreversible move of a slot
+    output logic              moved_valid_o,
+    output logic [SLOT_W-1:0] moved_slot_o,
+
+    // Load write permission
+    output logic    lw_rq_valid_o,
+    input  logic    lw_rq_ready_i,
+    output op_req_t lw_rq_o,
+    input  logic    lw_opnd_valid_i,
+    output logic    lw_opnd_ready_o,
+    input  opnd_t   lw_opnd_i,
+
+    // Store data reads
+    output logic    sd_rq_valid_o,
+    input  logic    sd_rq_ready_i,
+    output op_req_t sd_rq_o,
+    input  logic    sd_opnd_valid_i,
+    output logic    sd_opnd_ready_o,
+    input  opnd_t   sd_opnd_i,
+
+    // Register file write and completion
+    output logic    wr_valid_o,
+    input  logic    wr_ready_i,
+    output wr_req_t wr_o,
+    output logic    cpl_valid_o,
+    output cpl_t    cpl_o,
+
+    // AXI4 master
+    output logic    axi_ar_valid_o,
+    input  logic    axi_ar_ready_i,
+    output axi_ar_t axi_ar_o,
+    input  logic    axi_r_valid_i,
+    output logic    axi_r_ready_o,
+    input  axi_r_t  axi_r_i,
+    output logic    axi_aw_valid_o,
+    input  logic    axi_aw_ready_i,
+    output axi_aw_t axi_aw_o,
+    output logic    axi_w_valid_o,
+    input  logic    axi_w_ready_i,
+    output axi_w_t  axi_w_o,
+    input  logic    axi_b_valid_i,
+    output logic    axi_b_ready_o,
+    input  axi_b_t  axi_b_i,
+
+    // Bus error interrupt
+    output logic               bus_err_irq_o,
+    output logic [PADDR_W-1:0] bus_err_addr_o,
+    input  logic               bus_err_clear_i,
+
+    output logic idle_o
+);
+
+  // Intake; a run of a slot flushed in this cycle is taken and dropped
+  logic txn_drop;
+  logic load_run_valid, load_run_ready;
+  logic store_run_valid, store_run_ready;
+
+  assign txn_drop = flush_i.valid && flush_i.slots[txn_i.slot];
+  assign load_run_valid = txn_valid_i && !txn_drop && !txn_i.store;
+  assign store_run_valid = txn_valid_i && !txn_drop && txn_i.store;
+  assign txn_ready_o = rst_ni && (txn_drop || (txn_i.store ? store_run_ready : load_run_ready));
+
+  // Cross ordering views
+  logic [LSU_INSNS-1:0] load_valid, load_busy, store_valid, store_busy;
+  logic [PADDR_W-1:0] load_low[LSU_INSNS], load_high[LSU_INSNS];
+  logic [PADDR_W-1:0] store_low[LSU_INSNS], store_high[LSU_INSNS];
+
+  logic load_move_req, load_move_grant, store_move_req, store_move_grant;
+  logic [SLOT_W-1:0] load_move_slot, store_move_slot;
+  logic load_cpl_req, load_cpl_grant, store_cpl_req, store_cpl_grant;
+  logic [SLOT_W-1:0] load_cpl_slot, store_cpl_slot;
+  logic load_err, store_err;
+  logic [PADDR_W-1:0] load_err_addr, store_err_addr;
+  logic load_idle, store_idle;
+
+  mvu_lsu_load #(
+      .ROB_DEPTH(ROB_DEPTH),
+      .RUN_DEPTH(RUN_DEPTH),
+      .MAX_BEATS(MAX_READ_BEATS)
+  ) u_load (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .kill_i         (kill_i),
+      .flush_i        (flush_i),
+      .run_valid_i    (load_run_valid),
+      .run_ready_o    (load_run_ready),
+      .run_i          (txn_i),
+      .st_valid_i     (store_valid),
+      .st_busy_i      (store_busy),
+      .st_low_i       (store_low),
+      .st_high_i      (store_high),
+      .ld_valid_o     (load_valid),
+      .ld_busy_o      (load_busy),
+      .ld_low_o       (load_low),
+      .ld_high_o      (load_high),
+      .move_req_o     (load_move_req),
+      .move_slot_o    (load_move_slot),
+      .move_grant_i   (load_move_grant),
+      .cpl_req_o      (load_cpl_req),
+      .cpl_slot_o     (load_cpl_slot),
+      .cpl_grant_i    (load_cpl_grant),
+      .lw_rq_valid_o  (lw_rq_valid_o),
+      .lw_rq_ready_i  (lw_rq_ready_i),
+      .lw_rq_o        (lw_rq_o),
+      .lw_opnd_valid_i(lw_opnd_valid_i),
+      .lw_opnd_ready_o(lw_opnd_ready_o),
+      .lw_opnd_i      (lw_opnd_i),
+      .wr_valid_o     (wr_valid_o),
+      .wr_ready_i     (wr_ready_i),
+      .wr_o           (wr_o),
+      .axi_ar_valid_o (axi_ar_valid_o),
+      .axi_ar_ready_i (axi_ar_ready_i),
+      .axi_ar_o       (axi_ar_o),
+      .axi_r_valid_i  (axi_r_valid_i),
+      .axi_r_ready_o  (axi_r_ready_o),
+      .axi_r_i        (axi_r_i),
+      .err_valid_o    (load_err),
+      .err_addr_o     (load_err_addr),
+      .idle_o         (load_idle)
+  );
+
+  mvu_lsu_store #(
+      .RUN_DEPTH(RUN_DEPTH),
+      .MAX_BEATS(MAX_WRITE_BEATS)
+  ) u_store (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .kill_i         (kill_i),
+      .flush_i        (flush_i),
+      .run_valid_i    (store_run_valid),
+      .run_ready_o    (store_run_ready),
+      .run_i          (txn_i),
+      .ld_valid_i     (load_valid),
+      .ld_busy_i      (load_busy),
+      .ld_low_i       (load_low),
+      .ld_high_i      (load_high),
+      .st_valid_o     (store_valid),
+      .st_busy_o      (store_busy),
+      .st_low_o       (store_low),
+      .st_high_o      (store_high),
+      .move_req_o     (store_move_req),
+      .move_slot_o    (store_move_slot),
+      .move_grant_i   (store_move_grant),
+      .cpl_req_o      (store_cpl_req),
+      .cpl_slot_o     (store_cpl_slot),
+      .cpl_grant_i    (store_cpl_grant),
+      .sd_rq_valid_o  (sd_rq_valid_o),
+      .sd_rq_ready_i  (sd_rq_ready_i),
+      .sd_rq_o        (sd_rq_o),
+      .sd_opnd_valid_i(sd_opnd_valid_i),
+      .sd_opnd_ready_o(sd_opnd_ready_o),
+      .sd_opnd_i      (sd_opnd_i),
+      .axi_aw_valid_o (axi_aw_valid_o),
+      .axi_aw_ready_i (axi_aw_ready_i),
+      .axi_aw_o       (axi_aw_o),
+      .axi_w_valid_o  (axi_w_valid_o),
+      .axi_w_ready_i  (axi_w_ready_i),
+      .axi_w_o        (axi_w_o),
+      .axi_b_valid_i  (axi_b_valid_i),
+      .axi_b_ready_o  (axi_b_ready_o),
+      .axi_b_i        (axi_b_i),
+      .err_valid_o    (store_err),
+      .err_addr_o     (store_err_addr),
+      .idle_o         (store_idle)
+  );
+
+  // First moves. Nothing moves for the first time in a kill cycle, because
+  // the flush of that cycle is computed without it.
+  assign load_move_grant = load_move_req && !kill_i;
+  assign store_move_grant = store_move_req && !load_move_req && !kill_i;
+  assign moved_valid_o = load_move_grant || store_move_grant;
+  assign moved_slot_o = load_move_grant ? load_move_slot : store_move_slot;
+
+  // Completions, loads first
+  logic cpl_valid_q;
+  cpl_t cpl_q;
+
+  assign load_cpl_grant  = load_cpl_req;
+  assign store_cpl_grant = store_cpl_req && !load_cpl_req;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cpl_valid_q <= 1'b0;
+      cpl_q <= '0;
+    end else begin
+      cpl_valid_q <= load_cpl_grant || store_cpl_grant;
+      cpl_q.slot  <= load_cpl_grant ? load_cpl_slot : store_cpl_slot;
+    end
+  end
+
+  assign cpl_valid_o = cpl_valid_q;
+  assign cpl_o = cpl_q;
+
+  // Bus error interrupt
+  logic irq_q;
+  logic [PADDR_W-1:0] irq_addr_q;
+  logic error;
+  logic [PADDR_W-1:0] error_addr;
+
+  assign error = load_err || store_err;
+  assign error_addr = load_err ? load_err_addr : store_err_addr;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_q <= 1'b0;
+      irq_addr_q <= '0;
+    end else begin
+      if (error && (!irq_q || bus_err_clear_i)) begin
+        irq_q <= 1'b1;
+        irq_addr_q <= error_addr;
+      end else if (bus_err_clear_i) begin
+        irq_q <= 1'b0;
+      end
+    end
+  end
+
+  assign bus_err_irq_o = irq_q;
+  assign bus_err_addr_o = irq_addr_q;
+  assign idle_o = load_idle && store_idle && !cpl_valid_q;
+
+  `MVU_ASSERT_STABLE(TxnStable, txn_valid_i, txn_ready_o, txn_i, clk_i, rst_ni)
+  `MVU_ASSERT(OneMovePerCycle, !(load_move_grant && store_move_grant), clk_i, rst_ni)
+  `MVU_ASSERT(KnownOutputs, !$isunknown({moved_valid_o, cpl_valid_o, axi_ar_valid_o,
+                                         axi_aw_valid_o, axi_w_valid_o, wr_valid_o}), clk_i, rst_ni)
+
+endmodule

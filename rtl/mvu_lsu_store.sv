@@ -1,0 +1,661 @@
+// Store side of the data unit. Each run of up to four stores reads its source
+// groups over RQ_STD, and write bursts on id 0 are decided in program order
+// once no older overlapping load still waits for data. Only beats of decided
+// bursts are assembled, shifting a two-group window onto the memory lanes, so
+// a flushed store never leaves data behind in the write queue.
+`include "mvu_assert.svh"
+
+module mvu_lsu_store
+  import mvu_pkg::*;
+#(
+    parameter int unsigned RUN_DEPTH = 8,
+    parameter int unsigned MAX_BEATS = 16
+) (
+    input logic   clk_i,
+    // Ready outputs are gated with the reset, so nothing is taken while in reset
+    /* verilator lint_off SYNCASYNCNET */
+    input logic   rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input logic   kill_i,
+    input flush_t flush_i,
+
+    // Runs from the intake
+    input  logic     run_valid_i,
+    output logic     run_ready_o,
+    input  mem_txn_t run_i,
+
+    // Load side, for ordering
+    input  logic [LSU_INSNS-1:0] ld_valid_i,
+    input  logic [LSU_INSNS-1:0] ld_busy_i,
+    input  logic [  PADDR_W-1:0] ld_low_i  [LSU_INSNS],
+    input  logic [  PADDR_W-1:0] ld_high_i [LSU_INSNS],
+    output logic [LSU_INSNS-1:0] st_valid_o,
+    output logic [LSU_INSNS-1:0] st_busy_o,
+    output logic [  PADDR_W-1:0] st_low_o  [LSU_INSNS],
+    output logic [  PADDR_W-1:0] st_high_o [LSU_INSNS],
+
+    // First move and completion
+    output logic              move_req_o,
+    output logic [SLOT_W-1:0] move_slot_o,
+    input  logic              move_grant_i,
+    output logic              cpl_req_o,
+    output logic [SLOT_W-1:0] cpl_slot_o,
+    input  logic              cpl_grant_i,
+
+    // Store data reads
+    output logic    sd_rq_valid_o,
+    input  logic    sd_rq_ready_i,
+    output op_req_t sd_rq_o,
+    input  logic    sd_opnd_valid_i,
+    output logic    sd_opnd_ready_o,
+    // Store data comes on operand a only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  opnd_t   sd_opnd_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // AXI write channels
+    output logic    axi_aw_valid_o,
+    input  logic    axi_aw_ready_i,
+    output axi_aw_t axi_aw_o,
+    output logic    axi_w_valid_o,
+    input  logic    axi_w_ready_i,
+    output axi_w_t  axi_w_o,
+    input  logic    axi_b_valid_i,
+    output logic    axi_b_ready_o,
+    input  axi_b_t  axi_b_i,
+
+    output logic               err_valid_o,
+    output logic [PADDR_W-1:0] err_addr_o,
+    output logic               idle_o
+);
+
+  localparam int unsigned RunIdxW = $clog2(RUN_DEPTH);
+  localparam int unsigned RunPtrW = RunIdxW + 1;
+  localparam int unsigned BeatW = 8;
+  localparam int unsigned EntryPtrW = LSU_INSN_W + 1;
+  localparam int unsigned GroupW = GROUP_IDX_W;
+  localparam int unsigned DestW = VRF_BYTE_W + 2;
+  localparam int unsigned WriteCountW = $clog2(AXI_MAX_WRITES + 1);
+  localparam int unsigned CreditW = 10;
+  localparam int unsigned BurstCountW = 8;
+  localparam int unsigned WriteQueueDepth = 4;
+
+  typedef logic [RunIdxW-1:0] run_idx_t;
+  typedef logic [LSU_INSN_W-1:0] entry_t;
+
+  typedef struct packed {
+    entry_t             entry;
+    logic [PADDR_W-1:0] addr;
+  } burst_t;
+
+  function automatic logic [BeatW-1:0] beats_of(input logic [4:0] offset,
+                                                input logic [TXN_BYTES_W-1:0] nbytes);
+    logic [TXN_BYTES_W+1:0] span;
+    span = (TXN_BYTES_W + 2)'(offset) + (TXN_BYTES_W + 2)'(nbytes) + 'd31;
+    return (nbytes == '0) ? '0 : BeatW'(span >> 5);
+  endfunction
+
+  function automatic logic [GROUP_BYTES-1:0] lane_range(input logic [5:0] low,
+                                                        input logic [5:0] high);
+    logic [GROUP_BYTES:0] below_high, below_low;
+    below_high = ((GROUP_BYTES + 1)'(1) << high) - 1'b1;
+    below_low  = ((GROUP_BYTES + 1)'(1) << low) - 1'b1;
+    return GROUP_BYTES'(below_high & ~below_low);
+  endfunction
+
+  function automatic logic [GROUP_BYTES-1:0] mask_bytes(input logic [MASK_STEP_W-1:0] mask,
+                                                        input vsew_e eew);
+    logic [GROUP_BYTES-1:0] bytes;
+    for (int index = 0; index < GROUP_BYTES; index++) begin
+      bytes[index] = mask[index>>eew];
+    end
+    return bytes;
+  endfunction
+
+  function automatic logic [ELEM_IDX_W-1:0] group_first_elem(
+      input logic [GroupW-1:0] group, input logic [VREG_W-1:0] vreg, input vsew_e eew);
+    logic [GroupW-1:0] offset;
+    offset = group - {vreg, 1'b0};
+    return ELEM_IDX_W'({offset, 5'b0} >> eew);
+  endfunction
+
+  function automatic logic entry_live(input logic valid, input logic dead,
+                                      input logic [SLOT_W-1:0] slot, input flush_t flush);
+    return valid && !dead && !(flush.valid && flush.slots[slot]);
+  endfunction
+
+  // Store instructions, a ring in program order
+  logic [LSU_INSNS-1:0] sq_valid_q, sq_dead_q, sq_closed_q, sq_issued_q, sq_moved_q;
+  logic [LSU_INSNS-1:0] sq_has_range_q;
+  logic [SLOT_W-1:0] sq_slot_q[LSU_INSNS];
+  logic [LSU_TAG_W-1:0] sq_tag_q[LSU_INSNS];
+  logic [LSU_INSNS-1:0] sq_older_q[LSU_INSNS];
+  logic [PADDR_W-1:0] sq_low_q[LSU_INSNS], sq_high_q[LSU_INSNS];
+  logic [BurstCountW-1:0] sq_bursts_q[LSU_INSNS], sq_responses_q[LSU_INSNS];
+  logic [RunPtrW-1:0] sq_runs_q[LSU_INSNS];
+  logic [EntryPtrW-1:0] sq_head_q, sq_tail_q;
+  logic [LSU_TAG_W-1:0] tag_q;
+
+  // Runs
+  mem_txn_t run_q[RUN_DEPTH];
+  entry_t run_entry_q[RUN_DEPTH];
+  logic [LSU_TAG_W-1:0] run_tag_q[RUN_DEPTH];
+  logic [RunPtrW-1:0] run_head_q, run_read_q, run_aw_q, run_tail_q;
+
+  logic entry_full;
+  entry_t tail_entry, open_entry, head_entry;
+  logic [RunPtrW-1:0] run_count;
+  logic run_full;
+
+  assign entry_full = (sq_tail_q - sq_head_q) == EntryPtrW'(LSU_INSNS);
+  assign tail_entry = sq_tail_q[LSU_INSN_W-1:0];
+  assign open_entry = tail_entry - 1'b1;
+  assign head_entry = sq_head_q[LSU_INSN_W-1:0];
+  assign run_count  = run_tail_q - run_head_q;
+  assign run_full   = run_count == RunPtrW'(RUN_DEPTH);
+
+  // Intake
+  logic   run_push;
+  entry_t push_entry;
+
+  assign run_ready_o = rst_ni && !run_full && (!run_i.first || !entry_full);
+  assign run_push = run_valid_i && run_ready_o;
+  assign push_entry = run_i.first ? tail_entry : open_entry;
+
+  // Source group reads, one per group of every run
+  run_idx_t read_idx;
+  // Only some fields of a run are used at each step
+  /* verilator lint_off UNUSEDSIGNAL */
+  mem_txn_t read_run;
+  /* verilator lint_on UNUSEDSIGNAL */
+  entry_t   read_entry;
+  logic read_active, read_skip, read_issue, read_run_done;
+  logic read_started_q;
+  logic [GroupW-1:0] read_group_q, read_group, read_group_last;
+  logic [VRF_BYTE_W-1:0] read_last_byte;
+  logic [4:0] read_end_offset;
+  logic sd_rq_valid_q;
+  op_req_t sd_rq_q;
+
+  assign read_idx = run_read_q[RunIdxW-1:0];
+  assign read_run = run_q[read_idx];
+  assign read_entry = run_entry_q[read_idx];
+  assign read_active = run_read_q != run_tail_q;
+  assign read_skip = read_run.nbytes == '0 || !entry_live(
+      sq_valid_q[read_entry], sq_dead_q[read_entry], sq_slot_q[read_entry], flush_i
+  );
+  assign read_last_byte = read_run.vrf_byte + VRF_BYTE_W'(read_run.nbytes) - 1'b1;
+  assign read_end_offset = read_run.vrf_byte[4:0] + read_run.nbytes[4:0];
+  assign read_group = read_started_q ? read_group_q : GroupW'(read_run.vrf_byte >> 5);
+  assign read_group_last = GroupW'(read_last_byte >> 5);
+  assign read_issue = read_active && !read_skip && (!sd_rq_valid_q || sd_rq_ready_i);
+  assign read_run_done = read_active && (read_skip || (read_issue && read_group == read_group_last));
+
+  // Burst decisions
+  run_idx_t aw_idx;
+  /* verilator lint_off UNUSEDSIGNAL */
+  mem_txn_t aw_run;
+  /* verilator lint_on UNUSEDSIGNAL */
+  entry_t   aw_entry;
+  logic aw_active, aw_skip, aw_ready, aw_issue, aw_run_done;
+  logic aw_started_q;
+  logic [PADDR_W-1:0] aw_next_q, aw_addr, aw_run_high;
+  logic [BeatW-1:0] aw_left_q, aw_left, aw_len, to_boundary;
+  logic order_ok;
+  logic [WriteCountW-1:0] writes_out_q;
+  logic aw_valid_q;
+  axi_aw_t aw_q;
+  logic [CreditW-1:0] decided_beats_q;
+  logic [CreditW-1:0] sent_credit_q;
+  logic aw_needs_move;
+
+  assign aw_idx = run_aw_q[RunIdxW-1:0];
+  assign aw_run = run_q[aw_idx];
+  assign aw_entry = run_entry_q[aw_idx];
+  assign aw_active = run_aw_q != run_tail_q;
+  assign aw_skip = aw_run.nbytes == '0 || !entry_live(
+      sq_valid_q[aw_entry], sq_dead_q[aw_entry], sq_slot_q[aw_entry], flush_i
+  );
+  assign aw_addr = aw_started_q ? aw_next_q : {aw_run.addr[PADDR_W-1:5], 5'b0};
+  assign aw_left = aw_started_q ? aw_left_q : beats_of(aw_run.addr[4:0], aw_run.nbytes);
+  assign to_boundary = BeatW'((13'h1000 - 13'(aw_addr[AXI_BOUNDARY_W-1:0])) >> 5);
+  assign aw_run_high = aw_run.addr + PADDR_W'(aw_run.nbytes) - 1'b1;
+
+  always_comb begin
+    aw_len = aw_left;
+    if (aw_len > BeatW'(MAX_BEATS)) begin
+      aw_len = BeatW'(MAX_BEATS);
+    end
+    if (aw_len > to_boundary) begin
+      aw_len = to_boundary;
+    end
+  end
+
+  // A store waits for every older overlapping load still owed data
+  always_comb begin
+    order_ok = 1'b1;
+    for (int index = 0; index < LSU_INSNS; index++) begin
+      if (sq_older_q[aw_entry][index] && ld_busy_i[index] &&
+          aw_run.addr <= ld_high_i[index] && ld_low_i[index] <= aw_run_high) begin
+        order_ok = 1'b0;
+      end
+    end
+  end
+
+  assign aw_needs_move = !sq_moved_q[aw_entry];
+  assign aw_ready = aw_active && !aw_skip && order_ok &&
+      writes_out_q < WriteCountW'(AXI_MAX_WRITES) && (!aw_valid_q || axi_aw_ready_i);
+  assign move_req_o = aw_ready && aw_needs_move;
+  assign move_slot_o = sq_slot_q[aw_entry];
+  assign aw_issue = aw_ready && (!aw_needs_move || move_grant_i);
+  assign aw_run_done = aw_active && (aw_skip || (aw_issue && aw_len == aw_left));
+
+  // Beat assembly over a two-group window
+  run_idx_t beat_idx;
+  /* verilator lint_off UNUSEDSIGNAL */
+  mem_txn_t beat_run;
+  /* verilator lint_on UNUSEDSIGNAL */
+  entry_t   beat_entry;
+  logic beat_active, beat_skip, beat_drop;
+  logic [BeatW-1:0] beat_q;
+  logic [BeatW-1:0] burst_beat_q;
+  logic window_valid_q;
+  logic [GroupW-1:0] window_group_q;
+  logic [GROUP_W-1:0] window_data_q, window_prev_data_q;
+  logic [GROUP_BYTES-1:0] window_bytes_q, window_prev_bytes_q;
+
+  logic [4:0] rotate;
+  logic [DestW-1:0] dest_next;
+  logic [GroupW-1:0] group_low, group_high, group_needed;
+  logic [  TXN_BYTES_W:0] run_end_offset;
+  logic [TXN_BYTES_W+1:0] beat_remaining;
+  logic [5:0] lane_low, lane_high;
+  logic [GROUP_BYTES-1:0] lanes, high_lanes;
+  logic need_high, have_group, opnd_stale, take_group, beat_emit, beat_last;
+  logic burst_last;
+  logic [AXI_BOUNDARY_W-1:5] beat_line;
+  logic [GROUP_W-1:0] low_data, high_data;
+  logic [GROUP_BYTES-1:0] low_bytes, high_bytes, new_bytes;
+  logic [GroupW-1:0] new_group;
+  axi_w_t w_new;
+  logic w_queue_ready;
+
+  assign beat_idx = run_head_q[RunIdxW-1:0];
+  assign beat_run = run_q[beat_idx];
+  assign beat_entry = run_entry_q[beat_idx];
+  assign beat_active = run_head_q != run_tail_q;
+  assign beat_skip = beat_run.nbytes == '0 || !entry_live(
+      sq_valid_q[beat_entry], sq_dead_q[beat_entry], sq_slot_q[beat_entry], flush_i
+  ) || sq_tag_q[beat_entry] != run_tag_q[beat_idx];
+  assign beat_drop = beat_active && beat_skip && run_head_q != run_read_q && run_head_q != run_aw_q;
+
+  always_comb begin
+    rotate = beat_run.vrf_byte[4:0] - beat_run.addr[4:0];
+    dest_next = DestW'(beat_run.vrf_byte) + (DestW'(beat_q) << 5) + DestW'(32) -
+        DestW'(beat_run.addr[4:0]);
+    group_high = GroupW'(dest_next >> 5);
+    group_low = group_high - 1'b1;
+    run_end_offset = (TXN_BYTES_W + 1)'(beat_run.addr[4:0]) + (TXN_BYTES_W + 1)'(beat_run.nbytes);
+    beat_remaining = (TXN_BYTES_W + 2)'(run_end_offset) - ((TXN_BYTES_W + 2)'(beat_q) << 5);
+    lane_low = (beat_q == '0) ? {1'b0, beat_run.addr[4:0]} : 6'd0;
+    lane_high = (beat_remaining >= (TXN_BYTES_W + 2)'(GROUP_BYTES)) ? 6'(GROUP_BYTES) :
+        6'(beat_remaining);
+    lanes = lane_range(lane_low, lane_high);
+    // Lanes fed by the upper group of the window
+    high_lanes = (rotate == '0) ? '0 : ~((GROUP_BYTES'(1) << (6'd32 - 6'(rotate))) - 1'b1);
+    need_high = |(lanes & high_lanes);
+    group_needed = need_high ? group_high : group_low;
+    beat_line = beat_run.addr[AXI_BOUNDARY_W-1:5] + (AXI_BOUNDARY_W - 5)'(beat_q);
+    beat_last = beat_q == beats_of(beat_run.addr[4:0], beat_run.nbytes) - 1'b1;
+    burst_last = beat_last || beat_line == '1 || burst_beat_q == BeatW'(MAX_BEATS - 1);
+  end
+
+  assign new_group = sd_opnd_i.ctx[GroupW-1:0];
+  assign new_bytes = beat_run.masked ? mask_bytes(sd_opnd_i.mask, beat_run.eew) : '1;
+  assign have_group = window_valid_q && window_group_q == group_needed;
+  assign opnd_stale = beat_active && !beat_skip && !have_group && sd_opnd_valid_i &&
+      sd_opnd_i.ctx[CTX_W-1-:LSU_TAG_W] != run_tag_q[beat_idx];
+  assign take_group = beat_active && !beat_skip && !have_group && sd_opnd_valid_i && !opnd_stale;
+  assign beat_emit = beat_active && !beat_skip && decided_beats_q != '0 && w_queue_ready &&
+      (have_group || (take_group && new_group == group_needed));
+
+  always_comb begin
+    if (take_group) begin
+      high_data  = sd_opnd_i.a;
+      high_bytes = new_bytes;
+      low_data   = need_high ? window_data_q : sd_opnd_i.a;
+      low_bytes  = need_high ? window_bytes_q : new_bytes;
+    end else begin
+      high_data  = window_data_q;
+      high_bytes = window_bytes_q;
+      low_data   = need_high ? window_prev_data_q : window_data_q;
+      low_bytes  = need_high ? window_prev_bytes_q : window_bytes_q;
+    end
+    w_new.data = GROUP_W'({high_data, low_data} >> (8 * int'(rotate)));
+    w_new.strb = GROUP_BYTES'({high_bytes, low_bytes} >> rotate) & lanes;
+    w_new.last = burst_last;
+  end
+
+  assign sd_opnd_ready_o = rst_ni && (opnd_stale || take_group);
+
+  // Write data queue, released by the address handshakes
+  logic w_queue_valid;
+  logic [$clog2(WriteQueueDepth + 1)-1:0] w_queue_count;
+  axi_w_t w_queue_head;
+  logic w_send;
+
+  mvu_fifo #(
+      .DEPTH (WriteQueueDepth),
+      .data_t(axi_w_t)
+  ) u_w_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(beat_emit),
+      .push_ready_o(w_queue_ready),
+      .push_data_i (w_new),
+      .pop_valid_o (w_queue_valid),
+      .pop_ready_i (w_send),
+      .pop_data_o  (w_queue_head),
+      .count_o     (w_queue_count)
+  );
+
+  assign axi_w_valid_o = w_queue_valid && sent_credit_q != '0;
+  assign axi_w_o = w_queue_head;
+  assign w_send = axi_w_valid_o && axi_w_ready_i;
+
+  // Write responses arrive in burst order on id 0
+  logic burst_valid;
+  burst_t burst_head;
+  logic b_take;
+  logic burst_ready;
+  logic [WriteCountW-1:0] burst_count;
+
+  mvu_fifo #(
+      .DEPTH (AXI_MAX_WRITES),
+      .data_t(burst_t)
+  ) u_burst_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(aw_issue),
+      .push_ready_o(burst_ready),
+      .push_data_i ({aw_entry, aw_addr}),
+      .pop_valid_o (burst_valid),
+      .pop_ready_i (b_take),
+      .pop_data_o  (burst_head),
+      .count_o     (burst_count)
+  );
+
+  assign axi_b_ready_o = rst_ni;
+  assign b_take = axi_b_valid_i && axi_b_ready_o;
+  assign err_valid_o = b_take && axi_b_i.resp[1];
+  assign err_addr_o = burst_head.addr;
+
+  // Completion and freeing, oldest first
+  logic head_done, entry_free_live, entry_free_dead;
+
+  assign head_done = sq_valid_q[head_entry] && !sq_dead_q[head_entry] && sq_issued_q[head_entry] &&
+      sq_bursts_q[head_entry] == sq_responses_q[head_entry];
+  assign cpl_req_o = head_done;
+  assign cpl_slot_o = sq_slot_q[head_entry];
+  assign entry_free_live = head_done && cpl_grant_i;
+  assign entry_free_dead = sq_valid_q[head_entry] && sq_dead_q[head_entry] &&
+      sq_runs_q[head_entry] == '0 && sq_bursts_q[head_entry] == sq_responses_q[head_entry];
+
+  // Store instruction table
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sq_valid_q <= '0;
+      sq_dead_q <= '0;
+      sq_closed_q <= '0;
+      sq_issued_q <= '0;
+      sq_moved_q <= '0;
+      sq_has_range_q <= '0;
+      sq_head_q <= '0;
+      sq_tail_q <= '0;
+      tag_q <= '0;
+      for (int index = 0; index < LSU_INSNS; index++) begin
+        sq_slot_q[index] <= '0;
+        sq_tag_q[index] <= '0;
+        sq_older_q[index] <= '0;
+        sq_low_q[index] <= '0;
+        sq_high_q[index] <= '0;
+        sq_bursts_q[index] <= '0;
+        sq_responses_q[index] <= '0;
+        sq_runs_q[index] <= '0;
+      end
+    end else begin
+      for (int index = 0; index < LSU_INSNS; index++) begin
+        sq_older_q[index] <= sq_older_q[index] & ld_valid_i;
+        if (sq_valid_q[index] && flush_i.valid && flush_i.slots[sq_slot_q[index]]) begin
+          sq_dead_q[index] <= 1'b1;
+        end
+        sq_runs_q[index] <= sq_runs_q[index] +
+            RunPtrW'(run_push && push_entry == entry_t'(index)) -
+            RunPtrW'((beat_drop || (beat_emit && beat_last)) &&
+                     beat_entry == entry_t'(index));
+      end
+
+      if (run_push) begin
+        if (run_i.first) begin
+          sq_valid_q[tail_entry] <= 1'b1;
+          sq_dead_q[tail_entry] <= 1'b0;
+          sq_issued_q[tail_entry] <= 1'b0;
+          sq_moved_q[tail_entry] <= 1'b0;
+          sq_has_range_q[tail_entry] <= 1'b0;
+          sq_slot_q[tail_entry] <= run_i.slot;
+          sq_tag_q[tail_entry] <= tag_q;
+          sq_older_q[tail_entry] <= ld_valid_i;
+          sq_bursts_q[tail_entry] <= '0;
+          sq_responses_q[tail_entry] <= '0;
+          sq_tail_q <= sq_tail_q + 1'b1;
+          tag_q <= tag_q + 1'b1;
+        end
+        sq_closed_q[push_entry] <= run_i.last;
+        if (run_i.nbytes != '0) begin
+          sq_has_range_q[push_entry] <= 1'b1;
+          if (run_i.first || !sq_has_range_q[push_entry] || run_i.addr < sq_low_q[push_entry]) begin
+            sq_low_q[push_entry] <= run_i.addr;
+          end
+          if (run_i.first || !sq_has_range_q[push_entry] ||
+              run_i.addr + PADDR_W'(run_i.nbytes) - 1'b1 > sq_high_q[push_entry]) begin
+            sq_high_q[push_entry] <= run_i.addr + PADDR_W'(run_i.nbytes) - 1'b1;
+          end
+        end
+      end
+
+      if (aw_issue) begin
+        sq_bursts_q[aw_entry] <= sq_bursts_q[aw_entry] + 1'b1;
+        if (aw_needs_move) begin
+          sq_moved_q[aw_entry] <= 1'b1;
+        end
+      end
+      if (aw_run_done && aw_run.last) begin
+        sq_issued_q[aw_entry] <= 1'b1;
+      end
+      if (b_take) begin
+        sq_responses_q[burst_head.entry] <= sq_responses_q[burst_head.entry] + 1'b1;
+      end
+
+      if (entry_free_live || entry_free_dead) begin
+        sq_valid_q[head_entry] <= 1'b0;
+        sq_head_q <= sq_head_q + 1'b1;
+      end
+    end
+  end
+
+  // Run ring
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_head_q <= '0;
+      run_read_q <= '0;
+      run_aw_q   <= '0;
+      run_tail_q <= '0;
+    end else begin
+      if (run_push) begin
+        run_tail_q <= run_tail_q + 1'b1;
+      end
+      if (read_run_done) begin
+        run_read_q <= run_read_q + 1'b1;
+      end
+      if (aw_run_done) begin
+        run_aw_q <= run_aw_q + 1'b1;
+      end
+      if ((beat_drop || (beat_emit && beat_last))) begin
+        run_head_q <= run_head_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (run_push) begin
+      run_q[run_tail_q[RunIdxW-1:0]] <= run_i;
+      run_entry_q[run_tail_q[RunIdxW-1:0]] <= push_entry;
+      run_tag_q[run_tail_q[RunIdxW-1:0]] <= run_i.first ? tag_q : sq_tag_q[open_entry];
+    end
+  end
+
+  // Reads, bursts and beats
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_started_q <= 1'b0;
+      read_group_q <= '0;
+      sd_rq_valid_q <= 1'b0;
+      sd_rq_q <= '0;
+      aw_started_q <= 1'b0;
+      aw_next_q <= '0;
+      aw_left_q <= '0;
+      aw_valid_q <= 1'b0;
+      aw_q <= '0;
+      writes_out_q <= '0;
+      decided_beats_q <= '0;
+      sent_credit_q <= '0;
+      beat_q <= '0;
+      burst_beat_q <= '0;
+      window_valid_q <= 1'b0;
+      window_group_q <= '0;
+      window_bytes_q <= '0;
+      window_prev_bytes_q <= '0;
+    end else begin
+      if (read_issue) begin
+        sd_rq_valid_q <= 1'b1;
+        sd_rq_q <= '0;
+        sd_rq_q.slot <= sq_slot_q[read_entry];
+        sd_rq_q.ctx <= {run_tag_q[read_idx], (CTX_W - LSU_TAG_W)'(read_group)};
+        sd_rq_q.a.valid <= 1'b1;
+        sd_rq_q.a.read <= 1'b1;
+        sd_rq_q.a.group <= read_group;
+        // The last group of a run is read again when the next run starts inside it
+        sd_rq_q.a.last <= read_group != read_group_last || read_run.last || read_end_offset == '0;
+        sd_rq_q.a.eew <= read_run.eew;
+        sd_rq_q.mask_valid <= read_run.masked;
+        sd_rq_q.mask_base <= group_first_elem(read_group, read_run.vreg, read_run.eew);
+        sd_rq_q.mask_last <= read_run.masked && read_run.last && read_group == read_group_last;
+      end else if (sd_rq_ready_i) begin
+        sd_rq_valid_q <= 1'b0;
+      end
+      if (read_run_done) begin
+        read_started_q <= 1'b0;
+      end else if (read_issue) begin
+        read_started_q <= 1'b1;
+        read_group_q   <= read_group + 1'b1;
+      end
+
+      if (aw_issue) begin
+        aw_valid_q <= 1'b1;
+        aw_q.id <= '0;
+        aw_q.addr <= aw_addr;
+        aw_q.len <= AXI_LEN_W'(aw_len - 1'b1);
+        aw_q.size <= 3'd5;
+        aw_q.burst <= AXI_BURST_INCR;
+        aw_started_q <= aw_len != aw_left;
+        aw_next_q <= aw_addr + (PADDR_W'(aw_len) << 5);
+        aw_left_q <= aw_left - aw_len;
+      end else begin
+        if (axi_aw_ready_i) begin
+          aw_valid_q <= 1'b0;
+        end
+        if (aw_active && aw_skip) begin
+          aw_started_q <= 1'b0;
+        end
+      end
+      writes_out_q <= writes_out_q + WriteCountW'(aw_issue) - WriteCountW'(b_take);
+      decided_beats_q <= decided_beats_q + (aw_issue ? CreditW'(aw_len) : '0) - CreditW'(beat_emit);
+      sent_credit_q <= sent_credit_q + ((axi_aw_valid_o && axi_aw_ready_i) ?
+          CreditW'(axi_aw_o.len) + 1'b1 : '0) - CreditW'(w_send);
+
+      if ((beat_drop || (beat_emit && beat_last))) begin
+        beat_q <= '0;
+        burst_beat_q <= '0;
+        window_valid_q <= 1'b0;
+      end else begin
+        if (beat_emit) begin
+          beat_q <= beat_q + 1'b1;
+          burst_beat_q <= burst_last ? '0 : burst_beat_q + 1'b1;
+        end
+        if (take_group) begin
+          window_valid_q <= 1'b1;
+          window_group_q <= new_group;
+          window_bytes_q <= new_bytes;
+          window_prev_bytes_q <= window_bytes_q;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take_group) begin
+      window_data_q <= sd_opnd_i.a;
+      window_prev_data_q <= window_data_q;
+    end
+  end
+
+  assign sd_rq_valid_o = sd_rq_valid_q;
+  assign sd_rq_o = sd_rq_q;
+  assign axi_aw_valid_o = aw_valid_q;
+  assign axi_aw_o = aw_q;
+
+  // Ordering view for the load side
+  always_comb begin
+    for (int index = 0; index < LSU_INSNS; index++) begin
+      st_valid_o[index] = sq_valid_q[index];
+      st_busy_o[index] = sq_valid_q[index] && !sq_dead_q[index] && sq_has_range_q[index] &&
+          !(sq_issued_q[index] && sq_bursts_q[index] == sq_responses_q[index]);
+      st_low_o[index] = sq_low_q[index];
+      st_high_o[index] = sq_high_q[index];
+    end
+  end
+
+  assign idle_o = sq_valid_q == '0 && writes_out_q == '0 && !aw_valid_q && !w_queue_valid &&
+      run_count == '0 && !sd_rq_valid_q;
+
+  logic [LSU_INSNS-1:0] flushed_entries;
+
+  always_comb begin
+    for (int index = 0; index < LSU_INSNS; index++) begin
+      flushed_entries[index] = flush_i.valid && flush_i.slots[sq_slot_q[index]];
+    end
+  end
+
+  `MVU_ASSERT_STABLE(AwStable, axi_aw_valid_o, axi_aw_ready_i, axi_aw_o, clk_i, rst_ni)
+  `MVU_ASSERT_STABLE(WStable, axi_w_valid_o, axi_w_ready_i, axi_w_o, clk_i, rst_ni)
+  `MVU_ASSERT_STABLE(SdReqStable, sd_rq_valid_o, sd_rq_ready_i, sd_rq_o, clk_i, rst_ni)
+  `MVU_ASSERT(BurstsTracked, burst_count == writes_out_q, clk_i, rst_ni)
+  `MVU_ASSERT(WriteQueueCount, w_queue_count <= ($clog2(WriteQueueDepth + 1))'(WriteQueueDepth),
+              clk_i, rst_ni)
+  `MVU_ASSERT(BurstRoom, aw_issue |-> burst_ready, clk_i, rst_ni)
+  `MVU_ASSERT(ResponseExpected, axi_b_valid_i |-> burst_valid, clk_i, rst_ni)
+  `MVU_ASSERT(SingleWriteId, axi_b_valid_i |-> axi_b_i.id == '0, clk_i, rst_ni)
+  `MVU_ASSERT(OpenRunHasEntry,
+              run_push && !run_i.first |-> sq_valid_q[open_entry] && !sq_closed_q[open_entry],
+              clk_i, rst_ni)
+  `MVU_ASSERT(
+      GroupsInOrder,
+      take_group |-> new_group == (window_valid_q ? window_group_q + 1'b1 : beat_run.vrf_byte[VRF_BYTE_W-1:5]),
+      clk_i, rst_ni)
+  `MVU_ASSERT(FlushedNeverMoved, (sq_valid_q & sq_moved_q & flushed_entries) == '0, clk_i, rst_ni)
+  `MVU_ASSERT(NoMoveInKill, move_grant_i |-> !kill_i, clk_i, rst_ni)
+  `MVU_ASSERT(WriteWithinBurst, w_send |-> sent_credit_q != '0, clk_i, rst_ni)
+
+endmodule
