@@ -1,0 +1,28 @@
++incdir+rtl
+rtl/mvu_pkg.sv
+rtl/mvu_issue_pkg.sv
+rtl/mvu_fifo.sv
+rtl/mvu_ram_1r1w.sv
+rtl/mvu_lzc.sv
+rtl/mvu_issue_optable.sv
+rtl/mvu_issue_decode.sv
+rtl/mvu_issue_resolve.sv
+rtl/mvu_issue_retire.sv
+rtl/mvu_issue.sv
+rtl/mvu_seq_sb.sv
+rtl/mvu_seq.sv
+rtl/mvu_vrf_age_arb.sv
+rtl/mvu_vrf_read_arb.sv
+rtl/mvu_vrf_collect.sv
+rtl/mvu_vrf_spread.sv
+rtl/mvu_vrf_opq.sv
+rtl/mvu_vrf_write_arb.sv
+rtl/mvu_vrf_lane.sv
+rtl/mvu_vrf.sv
+rtl/mvu_ialu_lane.sv
+rtl/mvu_ialu.sv
+rtl/mvu_lsu_addr.sv
+rtl/mvu_lsu_load.sv
+rtl/mvu_lsu_store.sv
+rtl/mvu_lsu_data.sv
+rtl/mvu_top.sv
