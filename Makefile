@@ -28,3 +28,38 @@ model:
 
 clean:
 	rm -rf $(BUILD)
+
+# Synthesis and layout on ASAP7 (OpenROAD-flow-scripts)
+
+SYN_BUILD := $(abspath $(BUILD))/syn
+SYN_CORES ?= 2
+PNR_UNITS ?= mvu_issue mvu_seq mvu_vrf mvu_ialu mvu_lsu_addr mvu_lsu_data
+
+# Units past 40,000 cells are laid out at a reduced size
+PNR_SIZE_mvu_lsu_data := ROB_DEPTH 16
+
+ORFS = nice make --no-print-directory -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_BUILD) \
+	NUM_CORES=$(SYN_CORES) TMPDIR=/tmp DESIGN_NAME=$(1) \
+	SOURCE_ROOT=$(SYN_BUILD)/src/$(1)
+
+# Each run takes its own copy of rtl/, because the RTL keeps changing under it
+syn-copy-%:
+	rm -rf $(SYN_BUILD)/src/$*
+	mkdir -p $(SYN_BUILD)/src/$*
+	cp -rp rtl $(SYN_BUILD)/src/$*/
+
+synth: syn-copy-mvu_top
+	$(call ORFS,mvu_top) synth
+	$(call ORFS,mvu_top) run RUN_SCRIPT=$(CURDIR)/syn/report.tcl \
+		RUN_LOG_NAME_STEM=report REPORT_FILE=$(SYN_BUILD)/synth_report.txt
+
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+
+pnr-%: syn-copy-%
+	$(call ORFS,$*) DESIGN_SIZE="$(PNR_SIZE_$*)" finish
+	$(call ORFS,$*) DESIGN_SIZE="$(PNR_SIZE_$*)" run RUN_SCRIPT=$(CURDIR)/syn/report.tcl \
+		RUN_LOG_NAME_STEM=report REPORT_FILE=$(SYN_BUILD)/pnr_$*.txt
+
+.PHONY: synth pnr
+.NOTPARALLEL: pnr

@@ -7,7 +7,8 @@ jobs=${JOBS:-$(nproc)}
 known=${KNOWN:-dv/known_failures.txt}
 mkdir -p "$build"
 
-mapfile -t lines < <(grep -v '^\s*#' "$list" | grep -v '^\s*$')
+# @BUILD@ in a test line names this run's build folder
+mapfile -t lines < <(grep -v '^\s*#' "$list" | grep -v '^\s*$' | sed "s#@BUILD@#${BUILD:-build}#g")
 benches=$(printf '%s\n' "${lines[@]}" | awk '{print $1}' | sort -u)
 
 build_bench() {

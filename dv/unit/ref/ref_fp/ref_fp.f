@@ -1,0 +1,3 @@
++incdir+rtl
+dv/ref/mvu_ref_fp_pkg.sv
+dv/unit/ref/tb_ref_fp.sv
