@@ -93,11 +93,13 @@ An instruction passes five steps.
 1. **Accept.** The issue queue takes one instruction per cycle while it has
    room.
 2. **Decode.** ``mvu_issue`` decodes one instruction per cycle, in order,
-   against a running copy of vtype, vl, vstart and vxrm. ``vset*`` and the
-   Zicsr instructions execute right there against the running copy and take
-   only a retire-table entry. An illegal instruction takes a retire-table
-   entry marked as a trap and stops decode. Everything else gets an
-   in-flight slot in ``mvu_seq`` with a fully resolved micro-op (``uop_t``).
+   against a running copy of vtype, vl, vstart and vxrm. A resolve stage
+   then turns register ranges into group masks and checks FP scalars, and a
+   dispatch register hands the result on. ``vset*`` and the Zicsr
+   instructions execute right there against the running copy and take only
+   a retire-table entry. An illegal instruction takes a retire-table entry
+   marked as a trap and stops decode. Everything else gets an in-flight slot
+   in ``mvu_seq`` with a fully resolved micro-op (``uop_t``).
 3. **Commit.** An instruction is committed when every older memory
    instruction has cleared its pre-pass and, if it is a memory instruction,
    its own pre-pass has cleared. ``mvu_seq`` keeps a commit pointer on the
@@ -107,14 +109,17 @@ An instruction passes five steps.
    cycle, in order, to its unit, and only when the unit accepts it in the same
    cycle. Units work through their instructions in order, group by group, and
    every step is approved by the scoreboard.
-5. **Retire.** Responses leave the retire table in order. A compute
-   instruction retires when it completes, since its flags and scalar result
-   are known only then. A memory instruction retires as soon as its pre-pass
-   has cleared, and its data phase may run on after the response. A slot is
-   freed once its instruction has both retired and completed.
+5. **Retire.** Responses leave the retire table in order, and only for
+   committed entries. A compute instruction retires when it completes,
+   since its flags and scalar result are known only then. A memory
+   instruction retires as soon as its pre-pass has cleared, and its data
+   phase may run on after the response. A slot is freed once its
+   instruction has both retired and completed. The one exception is a slot
+   whose pre-pass faulted, which is held until the next ``kill_done_o``
+   (see `Traps, kill and reset`_).
 
-The architectural CSR copy is updated in retire order. After a kill or a trap
-the running copy is reloaded from it. A CSR instruction that touches
+The architectural CSR copy is updated in retire order, and the running copy
+is reloaded from it after a kill. A CSR instruction that touches
 ``vxsat`` or ``vcsr`` waits at decode until every older instruction has
 completed, because saturation is known only at completion. After a
 fault-only-first load, decode waits until that load has committed, since its
@@ -122,11 +127,18 @@ pre-pass decides the new vl.
 
 The instruction at the commit pointer may already move the elements its
 pre-pass has cleared, because those are written whatever the rest of the
-pre-pass finds. Once it has moved any element (a load group written, or a
-store burst sent), it counts as committed and a kill no longer flushes it.
-Without this rule a kill could flush ``vluxei64.v v8, (a0), v8`` after it had
-overwritten part of its own index register, and the restart would read loaded
-data as indices.
+pre-pass finds. Once it has moved any element, it counts as committed and a
+kill no longer flushes it. Without this rule a kill could flush
+``vluxei64.v v8, (a0), v8`` after it had overwritten part of its own index
+register, and the restart would read loaded data as indices.
+
+A move is counted in the first cycle its valid is raised, not at the
+handshake, because a raised valid cannot be withdrawn. For a store that is
+the AWVALID of its first write burst, and for a load the valid of its first
+register-file write on ``WP_LSD``. ``mvu_lsu_data`` raises ``moved_valid`` in
+that same cycle, and ``mvu_seq`` sets the pointer's committed bit at that
+clock edge. With a one-cycle delay, a kill in the next cycle would still see
+the pointer uncommitted and flush a store that has already written memory.
 
 Channels
 ========
@@ -188,6 +200,56 @@ the stride, the resolved frm (never DYN), vxrm and the memory fields. It also
 carries ``rd_groups`` and ``wr_groups``, the absolute masks of every group the
 instruction may read and write. ``rd_groups`` includes v0 when masked and vd
 when it is also a source. Both cover whole EMUL x NF ranges.
+
+Micro-op conventions
+--------------------
+
+Decode resolves the special forms into the ordinary fields, so the units see
+no whole-register or mask-access cases of their own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Instruction
+     - Fields
+   * - Whole-register load or store (``vl<nr>re<eew>.v``, ``vs<nr>r.v``)
+     - ``sew`` is the EEW (the encoded one for loads, 8 for stores),
+       ``lmul`` is nr, and ``vl`` is the element count at that EEW,
+       nr x 64 / (EEW / 8)
+   * - ``vmv<nr>r.v``
+     - ``sew`` is SEW, which is its EEW, ``lmul`` is nr, and ``vl`` is
+       nr x 64 / (SEW / 8)
+   * - ``vlm.v``, ``vsm.v``
+     - ``vl`` is the byte count, ceil(vl / 8)
+   * - Any load or store
+     - ``src_a`` is scalar, with the base address in ``scalar`` and
+       ``eew_a`` 64. ``rs2`` holds the stride and a store has vs3 in
+       ``vd``. ``eew_d`` is the data EEW, except for indexed access, where
+       ``eew_d`` is SEW and ``eew_b`` the index EEW. ``mem.eew`` is the data
+       EEW for unit-stride and strided access and the index EEW for indexed
+       access.
+   * - FP scalar operand (.vf forms, ``vfmv.v.f``, ``vfmv.s.f``,
+       ``vfmerge.vfm``)
+     - ``scalar`` holds the value at SEW, zero-extended to 64 bits. A value
+       that is not NaN-boxed at SEW becomes the canonical NaN of that SEW.
+   * - ``vfmerge.vfm``, ``vfmv.v.f``
+     - unit ``mvu_ialu``, with the operations of ``vmerge`` and ``vmv.v``,
+       because they only move the checked scalar
+
+``rd_groups`` and ``wr_groups`` mark whole registers, with three exceptions
+in which only the first group of a register (2r) can hold live data and only
+that group is marked:
+
+* an operand of fractional EMUL, which fits in 256 bits;
+* a mask register, whether v0 used as a mask or a mask source or
+  destination of a compare or mask instruction, unless more than 256 mask
+  bits can be live, which happens only at SEW 8 with LMUL 8;
+* the single-element operands of reductions (vs1 and vd) and of the scalar
+  moves.
+
+Marking only the live group keeps an instruction from waiting on a hazard in
+the other half of a register, which it never touches.
 
 Dispatch and operands
 ---------------------
@@ -360,7 +422,7 @@ Memory
      - lsu_addr
      - issue
      - level
-     - TLB responses of flushed pre-passes are still owed
+     - a TLB request is still without its response
    * - ``mem_idle`` (issue, seq), ``idle`` (lsu)
      - units
      - top
@@ -585,6 +647,14 @@ writes to one address complete in program order. Bursts never cross 4 KiB,
 and write bursts have at least 3 beats where the access allows, since 16
 outstanding writes must cover the memory latency.
 
+A load completes (``cpl`` on ``WP_LSD``) once every group has been written.
+A store completes once all its write beats have been sent, without waiting
+for the B responses, so its slot can be freed and reused early. We keep
+tracking the outstanding write responses in ``mvu_lsu_data`` itself,
+independent of slots, because they still matter in three places: a younger
+overlapping load waits for them (below), ``idle_o`` stays low until they
+have arrived, and an error among them raises the bus-error interrupt.
+
 Ordering
 --------
 
@@ -592,7 +662,8 @@ The block keeps its own accesses in order by physical byte range. The
 pre-pass accumulates each instruction's ranges over every page it
 translates, so two virtual pages that alias one physical page are caught. A
 load does not issue a read overlapping an older store until that store's
-overlapping writes have their B responses. A store does not issue a write
+overlapping writes have their B responses, even when the store has already
+completed and left its slot. A store does not issue a write
 overlapping any older load that has not received all its data, whether or
 not that load has issued its reads yet.
 
@@ -612,20 +683,53 @@ Traps, kill and reset
 
 Traps come only from decode (illegal instruction) and from the pre-pass
 (misaligned, page fault, access fault). A detected trap holds decode and
-dispatch of everything younger. The hold is released at ``kill_done_o``, so a
-fault found after a kill but before kill done responds and needs no second
-kill.
+dispatch of everything younger. An illegal instruction stops decode behind
+it. A pre-pass fault marks its slot faulted, and while any slot is faulted
+``mvu_issue`` decodes nothing and ``mvu_seq`` dispatches nothing. Both holds
+are released at the next ``kill_done_o``, so a fault found after a kill but
+before kill done responds and needs no second kill.
 
-In the cycle of ``kill_i``, ``mvu_seq`` computes the flush set from
-registered state: every valid slot younger than the commit pointer, and the
-pointer slot unless it counts as committed. ``mvu_issue`` truncates its retire
-table the same way from ``commit_ptr``, and flushes every decoded entry
-younger than the pointer's entry. With no valid pointer nothing decoded is
-flushed. No unit starts an irreversible action of an uncommitted instruction
-(a load group write or an AXI write burst) in a cycle where ``kill_i`` is
-high. Committed instructions complete and respond. ``kill_done_o`` follows
-the last committed response and the last TLB response owed to a flushed
-pre-pass, and the running CSR copy is reloaded from the architectural one.
+A faulted slot stays the commit pointer until the first ``kill_done_o``
+after the fault was found, even once it has retired and completed, and only
+then can it be freed. A load that faults on element 0 completes at once. If
+its slot were freed at its trap response there would be no pointer, the
+younger decoded entries would look committed, and they would dispatch and
+respond before the kill. Together with responses only for committed entries
+this gives:
+
+* nothing younger than a trap responds before the next ``kill_done_o``;
+* of two faulting loads in a row only the older traps, because the younger
+  is behind the faulted pointer and never commits;
+* the kill after a trap response flushes every younger decoded entry.
+
+In the cycle of ``kill_i``, ``mvu_seq`` computes ``flush_o`` from registered
+state. It holds every valid slot younger than the commit pointer, and the
+pointer slot unless it counts as committed. ``flush_o.valid`` follows ``kill_i``
+combinationally. ``mvu_issue`` empties the issue queue and its decode
+stages, whose instructions are not yet in the retire table and count as
+part of the queue. It truncates the retire table the same way from
+``commit_ptr``, flushing the entries younger than the pointer's entry, and
+the pointer's entry unless it is committed. With no valid pointer nothing in the
+retire table is flushed. After a trap response everything left in the
+retire table is younger than the trap and is flushed.
+
+``mvu_lsu_data`` raises neither the first AWVALID of a store nor the first
+register write of a load for a slot that is in the same cycle's
+``flush_o``. Units drive ``prepass``, ``cpl`` and ``moved`` from registers,
+so in the kill cycle one of them may report a slot that the same kill
+flushes. ``mvu_seq`` ignores such reports. Operand requests of a flushed
+slot may still be presented on a requester channel after the kill, and
+``mvu_seq`` accepts and drops them, or the unit withdraws them.
+
+Committed instructions complete and respond. ``kill_done_o`` comes once the
+retire table is empty and no TLB request is outstanding at all
+(``lsu_kill_busy`` low), including the requests of a pre-pass that stopped
+at a fault. Otherwise a late answer to such a request would be taken for a
+translation of the next instruction after the restart. AXI reads of a
+flushed load may still be outstanding at ``kill_done_o``. ``mvu_lsu_data``
+drops their data on return and keeps their ids in use until then, and
+``idle_o`` stays low meanwhile. A read changes no state, so we do not delay
+the restart for it. The running CSR copy is reloaded at ``kill_done_o``.
 
 The correctness of the block rests on three invariants:
 

@@ -10,8 +10,13 @@ their findings. A second review of the working contract between the units
 found S1 to S6. Every row was fixed in the plan before the RTL was written,
 except where the table gives a reason.
 
-A test name is ``<area>/<name>``, as listed for ``make test``. Rows whose test
-is "not yet written" are also in the known issues of the verification plan.
+A test is named ``<bench>/<test>``. For example ``issue/r5_vxsat`` is the
+test ``r5_vxsat`` of the testbench in ``dv/unit/issue``, run by the line
+``unit/issue r5_vxsat 1`` of ``dv/tests.list``, and ``top/...`` names a test
+of the top-level testbench. The sequencer, register-file and top-level
+testbenches are still being written, so their tests below are planned.
+Rows whose test is "not yet written" are also in the known issues of the
+verification plan.
 
 .. list-table::
    :header-rows: 1
@@ -46,7 +51,7 @@ is "not yet written" are also in the known issues of the verification plan.
      - high
      - A store waits for every older overlapping load that has not received
        all its data, issued or not.
-     - ``lsu/r3_store_after_load``
+     - ``lsu/order``
    * - R4
      - (a) Masked ``vfadd.vv v8, v8, v16, v0.t`` at e64 m8 behind a load,
        then ``vmflt.vf v0``. The compare rewrote v0 after the first step had
@@ -71,7 +76,7 @@ is "not yet written" are also in the known issues of the verification plan.
      - high
      - The instruction at the commit pointer counts as committed once it
        has moved any element, so a kill never flushes it.
-     - ``seq/r6_kill_moved``
+     - ``seq/r6_kill_moved``, ``lsu/flush`` (unit-stride access)
    * - R7
      - A long ``vfsqrt.v``, then a load faulting at element 4, then a kill
        before the trap response. The block hung or needed a second kill.
@@ -84,7 +89,7 @@ is "not yet written" are also in the known issues of the verification plan.
        plan trapped, Spike sets vl 3 and takes no trap.
      - medium
      - Only a fault on element 0 traps. Any later fault trims vl.
-     - ``lsu/ff_vstart3``
+     - ``lsu/ff`` (includes the ``vstart`` 3 case)
    * - R9
      - (a) ``vfredusum.vs`` with vl 0 wrote vd, Spike leaves it. (b) vl 4,
        all elements masked off, vs1[0] a signaling NaN. Spike writes the
@@ -102,7 +107,7 @@ is "not yet written" are also in the known issues of the verification plan.
      - Up to four load and four store data phases at once, and the
        pre-pass runs several instructions ahead with pipelined TLB
        requests.
-     - ``make test``, ``top/copy_bw``
+     - ``lsu/bandwidth`` (unit level, a known failure), ``top/copy_bw``
    * - R11
      - In-order responses hold a trap behind older work (seven LMUL 8
        ``vfmacc`` give about 110 cycles, a divide about 500), so 64 cycles
@@ -170,7 +175,7 @@ is "not yet written" are also in the known issues of the verification plan.
        passes the store.
      - high
      - Overlap is checked on physical byte ranges.
-     - ``lsu/alias_pages``
+     - ``lsu/alias``
    * - S6
      - ``vloxei`` sends its element reads on several ids, so memory serves
        them out of element order, and another agent can see the order.

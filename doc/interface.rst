@@ -217,8 +217,9 @@ mark VS dirty.
      - the core's sequence tag, returned unchanged in the response
 
 Fields that an instruction does not use carry any value. ``issue_ready_o`` is
-low while the 8-entry issue queue is full, while ``rst_ni`` is low, and from
-the cycle after ``kill_i`` through the cycle of ``kill_done_o``. An
+low while the 8-entry issue queue is full, while ``rst_ni`` is low and
+possibly in the first cycle after its release (see `Reset`_), and from the
+cycle after ``kill_i`` through the cycle of ``kill_done_o``. An
 instruction transferred in the cycle of ``kill_i`` is discarded and gets no
 response.
 
@@ -227,7 +228,9 @@ Response port
 
 Every accepted instruction gets exactly one response, in acceptance order,
 unless a kill flushes it. A response is either a retire (``trap`` = 0) or a
-trap (``trap`` = 1). While ``resp_ready_i`` is low the block holds the
+trap (``trap`` = 1). The block presents a response only for a committed
+instruction (see `Kill`_), because it cannot withdraw one once
+``resp_valid_o`` is high. While ``resp_ready_i`` is low the block holds the
 response and keeps working until its queues are full. It never drops or
 reorders a response.
 
@@ -251,10 +254,12 @@ reorders a response.
    * - ``vxsat``
      - 1
      - retire: 1 if the instruction saturated (the block sets its own
-       ``vxsat`` CSR as well)
+       ``vxsat`` CSR as well). It is 0 for a Zicsr instruction, including
+       one that writes ``vxsat`` or ``vcsr``.
    * - ``vl``
      - 10
-     - the ``vl`` CSR after the instruction (unchanged by a trap)
+     - the ``vl`` CSR after the instruction. A trap leaves ``vl``
+       unchanged, so a trap response carries the current value.
    * - ``scalar``
      - 64
      - retire: scalar result, see the table below
@@ -354,9 +359,11 @@ instruction.
      - read only
 
 A write keeps only the implemented bits (``vstart`` takes bits 8:0 of the
-value). An instruction that would write ``vl``, ``vtype`` or ``vlenb`` raises
-illegal instruction. ``csrrs`` and ``csrrc`` with rs1 = x0, and their
-immediate forms with a zero immediate, do not write. Zicsr instructions do
+value). ``csrrs`` and ``csrrc`` with rs1 = x0, and ``csrrsi`` and ``csrrci``
+with a zero immediate, only read. Every other Zicsr instruction counts as a
+write, whatever the value of ``x[rs1]``, and raises illegal instruction on
+``vl``, ``vtype`` and ``vlenb``. For example ``csrrs t0, vl, t1`` traps even
+when t1 holds 0, while ``csrrs t0, vl, x0`` reads vl. Zicsr instructions do
 not clear ``vstart``.
 
 Architectural behaviour
@@ -376,10 +383,13 @@ Illegal instructions
   zero raises illegal instruction. Reductions, ``vcompress``, ``vmv.x.s``,
   ``vfirst.m`` and ``vmv<nr>r.v`` are arithmetic in this sense.
 * With ``vtype.vill`` set, every vector instruction except ``vset*`` and the
-  whole-register loads and stores raises illegal instruction.
+  whole-register loads and stores raises illegal instruction. This includes
+  ``vmv<nr>r.v``, which needs ``vill`` = 0 as well as ``vstart`` = 0.
+* Whole-register loads and stores are legal with ``vill`` set and with any
+  ``vstart`` (see `Memory faults`_ for what ``vstart`` counts).
 * Every FP vector instruction raises illegal instruction when ``frm`` is 5, 6
-  or 7, even if it does not round (for example ``vfsgnj``, ``vfmv.f.s``), and
-  when SEW is 8.
+  or 7, even if it does not round (for example ``vfsgnj``, ``vfmv.f.s``,
+  ``vfmv.s.f``, ``vfmv.v.f`` and ``vfmerge.vfm``), and when SEW is 8.
 * An illegal instruction traps with ``tval`` = the instruction bits and
   ``vstart`` unchanged.
 
@@ -393,10 +403,11 @@ Configuration
   rs1 = x0 and rd = x0, vl is kept. ``vsetivli`` always takes its immediate as
   AVL.
 * The new vtype is unsupported, and then vtype becomes 0x8000_0000_0000_0000
-  and vl 0, when any of these holds: vlmul is 100, vsew is 1xx, SEW is larger
-  than LMUL x 64 (SEW 16 at LMUL 1/8, SEW 32 at 1/8 and 1/4, SEW 64 at 1/8,
-  1/4 and 1/2), any bit from 8 up is set, or rs1 = rd = x0 and VLMAX would
-  change.
+  and vl 0, when any of these holds: vlmul is 100, vsew is 1xx, a fractional
+  LMUL has SEW larger than LMUL x 64 (SEW 16 at LMUL 1/8, SEW 32 at 1/8 and
+  1/4, SEW 64 at 1/8, 1/4 and 1/2), any bit from 8 up is set, or
+  rs1 = rd = x0 and VLMAX would change.
+* Every ``vset*`` clears ``vstart``, including one that sets ``vill``.
 
 Elements and masking
 --------------------
@@ -451,8 +462,17 @@ faulting element i stops it.
 Alignment is checked before translation, so a misaligned element in an
 unmapped page raises address-misaligned. The elements below i are written
 (for segments, also the earlier fields of segment i), ``vstart`` becomes i and
-nothing younger is executed. Mask loads and stores (``vlm.v``, ``vsm.v``) and
-``vs<nr>r.v`` have EEW 8 and cannot be misaligned. A fault-only-first load
+nothing younger is executed. Mask loads and stores (``vlm.v``, ``vsm.v``) have
+EEW 8 and cannot be misaligned.
+
+Whole-register loads (``vl<nr>re<eew>.v``) use their encoded EEW, both for
+the alignment check and for ``vstart``, which counts elements of that EEW.
+Whole-register stores (``vs<nr>r.v``) store bytes (EEW 8), so they never
+raise address-misaligned and their ``vstart`` counts bytes. For example
+``vs2r.v v4, (a0)`` with a0 = 0x0ff3 is legal, and if the page at 0x1000
+is unmapped it traps with ``vstart`` 13 and ``tval`` 0x1000.
+
+A fault-only-first load
 traps only when the faulting element is element 0. A fault of any cause at
 element i > 0 sets vl to i, and the load retires without a trap. With
 ``vstart`` > 0 a fault-only-first load therefore never traps.
@@ -473,20 +493,29 @@ The core raises ``kill_i`` for one cycle after it has taken a trap response,
 or to take an interrupt. It may raise it in the cycle in which it takes the
 trap response. It never raises ``kill_i`` again before ``kill_done_o``.
 
-An instruction is committed once every older memory instruction has cleared
-its translation pre-pass and, for a memory instruction, once its own pre-pass
-has cleared. The oldest memory instruction whose pre-pass has not cleared
-also counts as committed once it has moved any element (written a load group
-or sent a store burst on AXI), or once its pre-pass has found a trapping fault.
+An instruction is committed once it has been decoded, every older memory
+instruction has cleared its translation pre-pass and, for a memory
+instruction, its own pre-pass has cleared. The oldest memory instruction whose
+pre-pass has not cleared also counts as committed once it has moved any
+element, or once its pre-pass has found a trapping fault. A store has moved
+from the first cycle in which ``axi_aw_valid_o`` is high for its first burst,
+whether or not that burst has been transferred, and a load from its first
+register write. The block does not raise the first burst of an uncommitted
+store in a cycle where ``kill_i`` is high, so a kill in that cycle flushes the
+store before it writes anything.
 
-A kill flushes the issue queue and every uncommitted instruction. Flushed
+A kill flushes every instruction not yet decoded (those in the issue queue
+and in the decode stages) and every uncommitted instruction. Which
+instructions have been decoded is not visible at the ports. Flushed
 instructions get no response and leave no trace in registers, CSRs or memory.
 Committed instructions complete and respond as usual, so responses, including
-a trap response, can arrive between ``kill_i`` and ``kill_done_o``.
+a trap response, can arrive between ``kill_i`` and ``kill_done_o``. In
+particular a store whose first burst has been raised always responds.
 ``kill_done_o`` is a one-cycle pulse at least one cycle after ``kill_i``. It
 comes once the response of the last committed instruction has been
-transferred and every TLB response owed to a flushed pre-pass has arrived.
-The core must keep taking responses in the meantime.
+transferred and no translation request is outstanding, including those of a
+flushed pre-pass and of a pre-pass that stopped at a fault. The core must keep
+taking responses in the meantime.
 
 At ``kill_done_o`` the instructions that got a response form a prefix of the
 accepted ones, and the core counts every other accepted instruction as
@@ -494,14 +523,19 @@ flushed. From the cycle after ``kill_done_o`` the block accepts instructions
 again, decoded against the CSR values left by the last retired instruction.
 
 A detected trap (an illegal instruction at decode, or a fault found by a
-pre-pass) stops everything younger. A trap response is therefore the last
-response before the next ``kill_done_o``. A trap that responds between
+pre-pass) stops everything younger. Nothing younger than the trapping
+instruction is committed, so its trap response is the last response before
+the next ``kill_done_o``, even when younger instructions were decoded before
+the fault was found. Of two faulting loads in a row only the older responds.
+The trapping instruction holds decode and dispatch until the next
+``kill_done_o``, whether the kill came before or after the fault was found,
+and that kill flushes every younger instruction. A trap that responds between
 ``kill_i`` and ``kill_done_o`` needs no second kill. The core takes that trap,
 since it is older than everything the kill flushed.
 
 AXI reads of a flushed load may still be outstanding at ``kill_done_o``.
-Their data is dropped, and ``idle_o`` stays low until they have returned.
-Writes are sent only for committed stores.
+Their data is dropped when it returns, and their read ids stay in use and
+``idle_o`` stays low until then.
 
 Translation port
 ================
@@ -552,7 +586,8 @@ The physical address is {ppn, vaddr[11:0]} for a 4 KiB page and
 {ppn[35:9], vaddr[20:0]} for a 2 MiB page. At most 4 requests are outstanding.
 The TLB answers every request, in request order, one or more cycles after the
 request transfer. It may be asked for the same page more than once. A
-response owed to a pre-pass that a kill has flushed is dropped.
+response owed to a pre-pass that a kill has flushed, or to a pre-pass that
+has stopped at a fault, is dropped.
 
 AXI4 master
 ===========
@@ -687,9 +722,13 @@ so registers read before they are written hold unknown values.
 While ``rst_ni`` is low, ``issue_ready_o``, ``resp_valid_o``,
 ``tlb_req_valid_o``, ``axi_ar_valid_o``, ``axi_r_ready_o``,
 ``axi_aw_valid_o``, ``axi_w_valid_o``, ``axi_b_ready_o``, ``kill_done_o`` and
-``bus_err_irq_o`` are low and ``idle_o`` is high. In the first cycle after
-the release ``issue_ready_o`` may be high and an instruction is accepted.
-Inputs other than ``rst_ni`` are ignored while it is low.
+``bus_err_irq_o`` are low and ``idle_o`` is high. Inputs other than
+``rst_ni`` are ignored while it is low.
+
+Each port shows ready as soon as the logic behind it can accept.
+``issue_ready_o`` may still be low in the first cycle after the release and
+is high from the second. An instruction that the core presents in the first
+cycle is held by the handshake and accepted when ``issue_ready_o`` rises.
 
 There is one clock domain. The core, the TLB and the AXI slave must be reset
 together with the block, because an outstanding response that arrives after
@@ -717,6 +756,13 @@ Where requests meet
      - It belongs to a committed instruction, so it responds with a trap
        before ``kill_done_o``. No second kill is needed, and decode resumes
        after ``kill_done_o``.
+   * - Two faulting memory instructions in a row
+     - Only the older responds, with its trap. The kill flushes the younger.
+   * - Kill in the cycle an uncommitted store would raise its first write
+       burst
+     - The burst is not raised and the store is flushed. A kill in any
+       later cycle finds the store committed, and it responds before
+       ``kill_done_o``.
    * - Response backpressure during a kill
      - ``kill_done_o`` waits until the committed responses are taken.
    * - Load and store to one address
@@ -734,7 +780,8 @@ Where requests meet
      - Program order. ``csrwi vxsat, 0`` after a saturating ``vsadd.vv``
        leaves 0.
    * - TLB response after a kill
-     - Dropped if its pre-pass was flushed. ``kill_done_o`` waits for it.
+     - Dropped if its pre-pass was flushed or has stopped at a fault.
+       ``kill_done_o`` waits for it.
    * - Response backpressure
      - Responses are held in order and none is lost. Once the queues are
        full, ``issue_ready_o`` falls.
@@ -743,6 +790,7 @@ Where requests meet
    * - R and B errors in one cycle
      - Either address may be recorded.
    * - Issue in the first cycle after reset
-     - Accepted.
+     - Accepted in the first cycle ``issue_ready_o`` is high, at the latest
+       the second cycle after the release.
    * - Kill with nothing in flight
      - ``kill_done_o`` follows one or more cycles later.

@@ -36,9 +36,40 @@ world:
   channel, out-of-order read ids with interleaved beats, and injectable
   SLVERR and DECERR responses.
 
-Every test starts from random register-file and buffer contents and runs
-with a cycle watchdog. A test is run as ``<binary> +test=<name> +seed=<n>``
-and prints exactly one line, ``TEST PASSED`` or ``TEST FAILED: <reason>``.
+Every test runs with a cycle watchdog. A test is run as
+``<binary> +test=<name> +seed=<n>`` and prints exactly one line,
+``TEST PASSED`` or ``TEST FAILED: <reason>``. It ends with ``$finish`` when
+it passes and ``$fatal`` when it fails.
+
+Every flop and memory starts with a random value, not only the register
+file and buffers. Testbenches are built with ``--x-assign unique
+--x-initial unique`` and run with ``+verilator+rand+reset+2``, so anything
+that relies on an initial value fails. A testbench starts with ``rst_ni``
+released and drives it low one time step later (``#1``), so the asynchronous
+reset sees a falling edge. Outputs checked during reset would otherwise
+show random values.
+
+Running the tests
+=================
+
+``make test`` runs every line of ``dv/tests.list``. A line reads
+``<bench> <test> <seed>``, optionally followed by plusargs, where the bench
+is a folder under ``dv`` (for example ``unit/issue`` or ``top/top``) holding
+``tb_<name>.sv`` and the file list ``<name>.f``. ``@BUILD@`` in a line stands
+for the build folder. The runner (``dv/run_tests.sh``) builds each bench
+once with Verilator (``--binary --timing --assert``), runs the lines in
+parallel with ``+test``, ``+seed``, ``+verilator+seed`` set to the same seed
+and ``+verilator+rand+reset+2``, and stops a run after 600 seconds. A line
+passes when the binary exits with 0, prints ``TEST PASSED`` and prints no
+``TEST FAILED`` and no ``%Error``.
+
+A test that fails stays in the suite. Its line goes into
+``dv/known_failures.txt`` as ``<bench> <test> <seed>`` followed by
+``# <reason>``. A listed failure is reported as a known issue and does not
+fail the run, and a listed test that passes is reported so that its line can
+be removed. The run ends with the line ``N passed, N failed``, in which only
+failures not listed count as failed, and ``make test`` fails when that count
+is not zero.
 
 Invariants
 ==========
@@ -56,7 +87,8 @@ Invariants
    * - No instruction younger than an uncleared pre-pass writes
        architectural state.
      - Assertions flag a register write or an AXI write burst of a slot
-       that is not committed. After every kill the testbench compares
+       that is neither committed nor the commit pointer, or that is in the
+       same cycle's ``flush_o``. After every kill the testbench compares
        registers and memory with the model, which has applied only the
        instructions that responded.
    * - Every accepted instruction gets exactly one response, in order,
@@ -84,13 +116,55 @@ committed.
 FP vectors
 ==========
 
-``mvu_fma`` and ``mvu_fdiv`` are checked against softfloatpy. A generator
-draws operand sets per operation, format and rounding mode, at least 30 % of
-them from subnormals, zeros, infinities, NaNs and values near overflow,
-computes the expected result and flags with softfloatpy, and streams them
-through a pipe into the unit testbench. Every mismatch in value or flags is
-printed. The acceptance run uses one million sets per combination. Vectors
-are never written to the repository.
+FP results are checked against softfloatpy. The generator
+(``dv/ref/gen_fp_vectors.py``) draws operand sets per operation, format and
+rounding mode and computes the expected result and flags with softfloatpy.
+Each FP operand is drawn with probability 0.4 from subnormals, zeros,
+infinities, NaNs and values near overflow and underflow. Acceptance asks for
+at least 30 % of the sets to hold such a value, and the arithmetic
+operations have well over that. The generator covers add, subtract,
+multiply, fused multiply-add, divide and square root in FP16, FP32 and FP64,
+and conversions between the FP formats and to and from 32-bit and 64-bit
+integers, in all five rounding modes. softfloatpy has no round-to-odd, so the expected ``vfncvt.rod``
+result is the round-towards-zero result with the inexact flag ORed into its
+least significant bit, unless it is an infinity or NaN.
+
+In CI, ``make test`` first generates 2,000 sets per operation, format and
+rounding mode (seed 1) into the build folder, and the FP sample test
+(``unit/ref/ref_fp sample``) checks the reference model's own FP arithmetic
+against them. Every mismatch in value or flags is printed. The vectors are
+generated at test time and never written to the repository. Once
+``mvu_fma`` and ``mvu_fdiv`` are built, their testbenches take the same
+vectors. The acceptance run, one million sets per combination, streams them
+through a pipe instead (``make fpvec``).
+
+Mutants
+=======
+
+Mutant testing puts one-line faults into the RTL and checks that the test
+named for each fault catches it. The flow is in ``dv/mutants``:
+
+* ``draw.sh <unit> <count> "<bench> <test> <seed>"`` draws lines of the
+  unit's RTL with ``shuf`` from a fixed random source, half of them control
+  logic and half data path, leaving out comments, declarations, assertions,
+  port connections and lines already drawn. It appends one row per mutant
+  to the table ``dv/mutants/mutants.tsv``: id, file, line, kind, old text,
+  new text and the test.
+* ``mutate.py`` makes the new text by applying the first operator of its
+  fixed list that fits the line (for example ``==`` to ``!=``, ``&&`` to
+  ``||``, ``+`` to ``-``, a dropped negation or an inverted constant bit).
+* ``run.sh`` takes the mutants of the units listed in
+  ``dv/mutants/ci_units``, applies each to its own copy of ``rtl`` and
+  ``dv``, builds the named testbench and runs the test. The mutant is killed when the test fails.
+
+A mutant that does not build, runs into the 300-second wall-clock limit or
+whose line no longer holds the old text is not killed, and neither is a
+survivor unless it is waived in ``dv/mutants/waivers`` with a reason (at
+most two). The run ends with ``mutants: K killed of N, B not killed or not
+run`` and fails when B is not zero. The table is committed before any run.
+A row leaves it only when it does not build or its line is gone, and later
+draws only add rows. A unit joins ``ci_units`` in the landing where its own
+tests first pass.
 
 Make targets
 ============
@@ -107,8 +181,9 @@ Make targets
        a reason
      - CI
    * - ``test``
-     - unit and top-level tests on fixed seeds, with backpressure, errors,
-       kills and reset under traffic, and the measured targets
+     - every line of ``dv/tests.list`` (unit and top-level tests on fixed
+       seeds, with backpressure, errors, kills and reset under traffic, the
+       measured targets and the FP sample)
      - CI
    * - ``elab``
      - Yosys reads the whole design and checks for latches, combinational
@@ -126,8 +201,8 @@ Make targets
      - later
    * - ``mutants``
      - 30 one-line RTL faults, each run against the test that should catch
-       it
-     - later
+       it (``dv/mutants/run.sh``)
+     - CI, unit by unit
    * - ``fpvec``
      - the full softfloatpy run, sharded over the cores
      - later, outside CI
@@ -155,7 +230,7 @@ Cover points
    * - C2
      - A fault-only-first load faults at element 0 (trap) and at element 5
        (vl 5, no trap), and at element ``vstart`` = 3.
-     - ``lsu/ff_vstart3``, top
+     - ``lsu/ff``, top
    * - C3
      - Ordered reductions over NaN payloads and signed zeros, at every FP
        SEW, and with no active element.
@@ -182,7 +257,7 @@ Cover points
        instruction moved, during a data phase, with a response held by
        backpressure, between fault detection and its trap response, and
        with TLB responses still owed.
-     - ``issue``, ``seq`` and top tests
+     - ``issue``, ``seq`` and top tests, ``lsu/flush``
    * - C9
      - Reset with AXI reads and writes and TLB requests outstanding and a
        response held, then an issue in the first cycle after reset.
@@ -201,6 +276,11 @@ Cover points
        FP instruction, and an arithmetic instruction with ``vstart`` not
        zero.
      - ``issue`` tests, Spike programs
+   * - C13
+     - A page or access fault at the first, a middle and the last element,
+       at a 4 KiB and a 2 MiB page boundary, and a masked access whose first
+       active element faults.
+     - ``lsu/page_fault``, top
 
 Known issues
 ============
@@ -214,5 +294,13 @@ Known issues
 * S4 and S6 have no test yet, because segment and indexed access are not
   built.
 * ``make fpvec`` is not yet written (R13).
-* The coverage, formal and mutant targets are not yet in CI.
+* FP-to-integer conversions replace half of their operands by values around
+  the integer range, so for FP32 and FP64 sources only about 20 % of their
+  sets hold a special value, short of the 30 % that acceptance asks for.
+* The sequencer, register-file and top-level testbenches are still being
+  written. The tests the design review names for them do not exist yet.
+* The unit-level copy kernel (``lsu/bandwidth``) stays below the 80 %
+  bandwidth target and is listed in ``dv/known_failures.txt``.
+* No mutant has been drawn yet, so the mutant run is not yet in CI, and the
+  coverage and formal targets are not in CI either.
 * ``make pnr`` has not been run.
