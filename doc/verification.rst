@@ -294,9 +294,6 @@ Known issues
 * S4 and S6 have no test yet, because segment and indexed access are not
   built.
 * ``make fpvec`` is not yet written (R13).
-* FP-to-integer conversions replace half of their operands by values around
-  the integer range, so for FP32 and FP64 sources only about 20 % of their
-  sets hold a special value, short of the 30 % that acceptance asks for.
 * The sequencer, register-file and top-level testbenches are still being
   written. The tests the design review names for them do not exist yet.
 * The unit-level copy kernel (``lsu/bandwidth``) stays below the 80 %

@@ -181,8 +181,9 @@ def gen_convert(rng, out, count):
                 for rm_index, mode in enumerate(MODES):
                     sf.set_rounding_mode(mode)
                     for _ in range(count):
-                        a = operand(rng, width)
-                        if rng.random() < 0.5:
+                        draw = rng.random()
+                        a = special(rng, width) if draw < 0.4 else ordinary(rng, width)
+                        if 0.4 <= draw < 0.7:
                             # Values around the integer range and small fractions
                             e = EXP_BITS[width]
                             bias = (1 << (e - 1)) - 1
