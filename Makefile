@@ -3,7 +3,7 @@ BUILD ?= build
 TOP_F := rtl/mvu_top.f
 export TMPDIR ?= /tmp
 
-.PHONY: all check lint test elab model fpvec clean
+.PHONY: all check lint test elab mutants model fpvec clean
 
 all: check
 
@@ -22,6 +22,9 @@ test:
 	mkdir -p $(BUILD)
 	python3 dv/ref/gen_fp_vectors.py --out $(BUILD)/fpvec/ci --count 2000 --seed 1
 	BUILD=$(BUILD) bash dv/run_tests.sh dv/tests.list
+
+mutants:
+	BUILD=$(BUILD) bash dv/mutants/run.sh
 
 model:
 	$(MAKE) -C model BUILD=$(abspath $(BUILD))/model all counterexamples

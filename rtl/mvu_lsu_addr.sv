@@ -99,7 +99,6 @@ module mvu_lsu_addr
 
   // Translation buffer
   tb_entry_t tb_q[TB_DEPTH];
-  logic [TB_DEPTH-1:0] tb_valid_q;
   tb_ptr_t tb_head_q, tb_res_q, tb_tail_q;
 
   // Walker
@@ -124,6 +123,7 @@ module mvu_lsu_addr
   prepass_t prepass_q;
   logic px_rq_valid_q;
   op_req_t px_rq_q;
+  logic px_rq_flushed;
   logic txn_valid_q;
   mem_txn_t txn_q;
 
@@ -377,20 +377,28 @@ module mvu_lsu_addr
   lsu_insn_t res_insn;
   /* verilator lint_on UNUSEDSIGNAL */
   logic res_go, res_dead, res_fault;
+  logic res_rsp_now, res_translated, res_page_fault, res_access_fault;
   tb_outcome_e res_outcome;
   logic pp_valid;
   prepass_t pp;
 
+  // A run resolves in the cycle its translation arrives
   assign res_idx = tb_res_q[TbIdxW-1:0];
   assign res_entry = tb_q[res_idx];
   assign res_insn = insn_q[res_entry.insn];
+  assign res_rsp_now = tlb_rsp_valid_i && rsp_fifo_valid && rsp_idx == res_idx &&
+      tb_res_q != tb_tail_q;
+  assign res_translated = res_entry.translated || res_rsp_now;
+  assign res_page_fault = res_rsp_now ? tlb_rsp_i.status == TLB_PAGE_FAULT : res_entry.page_fault;
+  assign res_access_fault = res_rsp_now ? tlb_rsp_i.status == TLB_ACCESS_FAULT :
+      res_entry.access_fault;
   assign res_go = tb_res_q != tb_tail_q && res_entry.closed &&
-      (res_entry.kind != TB_PAGE || res_entry.translated);
+      (res_entry.kind != TB_PAGE || res_translated);
   assign res_dead = insn_dead_q[res_entry.insn] || insn_ended_q[res_entry.insn] || slot_flushed(
       flush_i, res_insn.slot
   );
   assign res_fault = res_entry.kind == TB_MISALIGN ||
-      (res_entry.kind == TB_PAGE && (res_entry.page_fault || res_entry.access_fault));
+      (res_entry.kind == TB_PAGE && (res_page_fault || res_access_fault));
 
   always_comb begin
     res_outcome = TB_PENDING;
@@ -414,7 +422,7 @@ module mvu_lsu_addr
         end
         if (res_entry.kind == TB_MISALIGN) begin
           pp.cause = res_insn.store ? CAUSE_ST_MISALIGN : CAUSE_LD_MISALIGN;
-        end else if (res_entry.page_fault) begin
+        end else if (res_page_fault) begin
           pp.cause = res_insn.store ? CAUSE_ST_PAGE : CAUSE_LD_PAGE;
         end else begin
           pp.cause = res_insn.store ? CAUSE_ST_ACCESS : CAUSE_LD_ACCESS;
@@ -451,14 +459,23 @@ module mvu_lsu_addr
   tb_entry_t head_entry;
   lsu_insn_t head_insn;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic data_go, data_drop, data_send;
+  logic data_go, data_drop, data_send, head_resolving;
+  tb_outcome_e head_outcome;
+  logic [PPN_W-1:0] head_ppn;
+  logic head_huge;
   mem_txn_t txn_new;
 
+  // The head run may be the one resolving in this cycle, with its translation
+  // still on the response port
   assign head_tb_idx = tb_head_q[TbIdxW-1:0];
   assign head_entry = tb_q[head_tb_idx];
   assign head_insn = insn_q[head_entry.insn];
-  assign data_go = tb_head_q != tb_res_q;
-  assign data_drop = data_go && (head_entry.outcome == TB_DROP ||
+  assign head_resolving = tb_head_q == tb_res_q;
+  assign head_outcome = head_resolving ? res_outcome : head_entry.outcome;
+  assign head_ppn = head_resolving && res_rsp_now ? tlb_rsp_i.ppn : head_entry.ppn;
+  assign head_huge = head_resolving && res_rsp_now ? tlb_rsp_i.huge : head_entry.huge_page;
+  assign data_go = !head_resolving || res_go;
+  assign data_drop = data_go && (head_outcome == TB_DROP ||
       insn_dead_q[head_entry.insn] || slot_flushed(
       flush_i, head_insn.slot
   ));
@@ -466,12 +483,10 @@ module mvu_lsu_addr
 
   always_comb begin
     logic [PADDR_W-1:0] phys;
-    if (head_entry.huge_page) begin
-      phys = {
-        head_entry.ppn[PPN_W-1:HUGE_OFFSET_W-PAGE_OFFSET_W], head_entry.vaddr[HUGE_OFFSET_W-1:0]
-      };
+    if (head_huge) begin
+      phys = {head_ppn[PPN_W-1:HUGE_OFFSET_W-PAGE_OFFSET_W], head_entry.vaddr[HUGE_OFFSET_W-1:0]};
     end else begin
-      phys = {head_entry.ppn, head_entry.vaddr[PAGE_OFFSET_W-1:0]};
+      phys = {head_ppn, head_entry.vaddr[PAGE_OFFSET_W-1:0]};
     end
     txn_new = '0;
     txn_new.slot = head_insn.slot;
@@ -480,7 +495,7 @@ module mvu_lsu_addr
     txn_new.eew = head_insn.eew;
     txn_new.vreg = head_insn.vreg;
     txn_new.first = !insn_sent_q[head_entry.insn];
-    if (head_entry.outcome == TB_MOVE) begin
+    if (head_outcome == TB_MOVE) begin
       txn_new.addr = phys;
       txn_new.nbytes =
           TXN_BYTES_W'(scale(head_entry.end_elem - head_entry.first_elem, head_insn.eew));
@@ -507,7 +522,9 @@ module mvu_lsu_addr
   assign mask_word = mask_started_q ? mask_word_q : mask_insn.vstart[VL_W-1:5];
   assign mask_last_word = WordW'((mask_insn.vl - 1'b1) >> 5);
   assign mask_skip = !mask_insn.masked || insn_dead_q[mask_idx] || insn_ended_q[mask_idx] ||
-      mask_insn.vstart >= mask_insn.vl || (walk_ptr_q - insn_head_q) > (mask_ptr_q - insn_head_q);
+      slot_flushed(
+      flush_i, mask_insn.slot
+  ) || mask_insn.vstart >= mask_insn.vl || (walk_ptr_q - insn_head_q) > (mask_ptr_q - insn_head_q);
   assign mask_issue = mask_active && !mask_skip && (!px_rq_valid_q || px_rq_ready_i);
 
   // Instruction freeing, oldest first
@@ -599,20 +616,17 @@ module mvu_lsu_addr
   // Translation buffer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tb_valid_q <= '0;
-      tb_head_q  <= '0;
-      tb_res_q   <= '0;
-      tb_tail_q  <= '0;
+      tb_head_q <= '0;
+      tb_res_q  <= '0;
+      tb_tail_q <= '0;
     end else begin
       if (tb_alloc) begin
-        tb_valid_q[tb_tail_q[TbIdxW-1:0]] <= 1'b1;
         tb_tail_q <= tb_tail_q + 1'b1;
       end
       if (res_go) begin
         tb_res_q <= tb_res_q + 1'b1;
       end
       if (data_drop || data_send) begin
-        tb_valid_q[head_tb_idx] <= 1'b0;
         tb_head_q <= tb_head_q + 1'b1;
       end
     end
@@ -687,6 +701,7 @@ module mvu_lsu_addr
         prepass_q <= pp;
       end
 
+      // A request of a flushed slot is withdrawn, as the sequencer drops that slot
       if (mask_issue) begin
         px_rq_valid_q <= 1'b1;
         px_rq_q <= '0;
@@ -694,7 +709,7 @@ module mvu_lsu_addr
         px_rq_q.ctx <= {mask_insn.tag, (CTX_W - LSU_TAG_W)'(mask_word)};
         px_rq_q.mask_valid <= 1'b1;
         px_rq_q.mask_base <= ELEM_IDX_W'({mask_word, 5'b0});
-      end else if (px_rq_ready_i) begin
+      end else if (px_rq_ready_i || px_rq_flushed) begin
         px_rq_valid_q <= 1'b0;
       end
 
@@ -721,19 +736,9 @@ module mvu_lsu_addr
     end
   end
 
-  // Responses still owed to flushed pre-passes
-  always_comb begin
-    kill_busy_o = 1'b0;
-    for (int index = 0; index < TB_DEPTH; index++) begin
-      if (tb_valid_q[index] && tb_q[index].kind == TB_PAGE && !tb_q[index].translated &&
-          (insn_dead_q[tb_q[index].insn] ||
-           slot_flushed(
-              flush_i, insn_q[tb_q[index].insn].slot
-          ))) begin
-        kill_busy_o = 1'b1;
-      end
-    end
-  end
+  // A kill waits for every translation still owed, including those of a
+  // pre-pass that has stopped at a fault
+  assign kill_busy_o = tlb_pend_q != '0;
 
   assign idle_o = insn_empty && !txn_valid_q && tlb_pend_q == '0 && !px_rq_valid_q;
 
@@ -741,6 +746,7 @@ module mvu_lsu_addr
   assign tlb_req_o = tlb_req_q;
   assign prepass_valid_o = prepass_valid_q;
   assign prepass_o = prepass_q;
+  assign px_rq_flushed = slot_flushed(flush_i, px_rq_q.slot);
   assign px_rq_valid_o = px_rq_valid_q;
   assign px_rq_o = px_rq_q;
   assign px_opnd_ready_o = rst_ni && (word_stale || word_pop);
@@ -752,7 +758,9 @@ module mvu_lsu_addr
 
   // Handshakes and invariants
   `MVU_ASSERT_STABLE(TlbReqStable, tlb_req_valid_o, tlb_req_ready_i, tlb_req_o, clk_i, rst_ni)
-  `MVU_ASSERT_STABLE(PxReqStable, px_rq_valid_o, px_rq_ready_i, px_rq_o, clk_i, rst_ni)
+  `MVU_ASSERT(PxReqStable,
+              px_rq_valid_o && !px_rq_ready_i && !px_rq_flushed |=> px_rq_valid_o && $stable
+              (px_rq_o), clk_i, rst_ni)
   `MVU_ASSERT_STABLE(TxnStable, txn_valid_o, txn_ready_i, txn_o, clk_i, rst_ni)
   `MVU_ASSERT(TlbRspExpected, tlb_rsp_valid_i |-> rsp_fifo_valid && tlb_pend_q != '0, clk_i, rst_ni)
   `MVU_ASSERT(TlbRspInOrder, tlb_rsp_valid_i |-> tlb_rsp_i.id == rsp_id_q, clk_i, rst_ni)

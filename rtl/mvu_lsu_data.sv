@@ -92,6 +92,8 @@ module mvu_lsu_data
   logic [LSU_INSNS-1:0] load_valid, load_busy, store_valid, store_busy;
   logic [PADDR_W-1:0] load_low[LSU_INSNS], load_high[LSU_INSNS];
   logic [PADDR_W-1:0] store_low[LSU_INSNS], store_high[LSU_INSNS];
+  logic [AXI_MAX_WRITES-1:0] burst_valid;
+  logic [PADDR_W-1:0] burst_low[AXI_MAX_WRITES], burst_high[AXI_MAX_WRITES];
 
   logic load_move_req, load_move_grant, store_move_req, store_move_grant;
   logic [SLOT_W-1:0] load_move_slot, store_move_slot;
@@ -117,6 +119,9 @@ module mvu_lsu_data
       .st_busy_i      (store_busy),
       .st_low_i       (store_low),
       .st_high_i      (store_high),
+      .wb_valid_i     (burst_valid),
+      .wb_low_i       (burst_low),
+      .wb_high_i      (burst_high),
       .ld_valid_o     (load_valid),
       .ld_busy_o      (load_busy),
       .ld_low_o       (load_low),
@@ -166,6 +171,9 @@ module mvu_lsu_data
       .st_busy_o      (store_busy),
       .st_low_o       (store_low),
       .st_high_o      (store_high),
+      .wb_valid_o     (burst_valid),
+      .wb_low_o       (burst_low),
+      .wb_high_o      (burst_high),
       .move_req_o     (store_move_req),
       .move_slot_o    (store_move_slot),
       .move_grant_i   (store_move_grant),

@@ -26,14 +26,17 @@ module mvu_lsu_load
     input  mem_txn_t run_i,
 
     // Store side, for ordering
-    input  logic [LSU_INSNS-1:0] st_valid_i,
-    input  logic [LSU_INSNS-1:0] st_busy_i,
-    input  logic [  PADDR_W-1:0] st_low_i  [LSU_INSNS],
-    input  logic [  PADDR_W-1:0] st_high_i [LSU_INSNS],
-    output logic [LSU_INSNS-1:0] ld_valid_o,
-    output logic [LSU_INSNS-1:0] ld_busy_o,
-    output logic [  PADDR_W-1:0] ld_low_o  [LSU_INSNS],
-    output logic [  PADDR_W-1:0] ld_high_o [LSU_INSNS],
+    input  logic [     LSU_INSNS-1:0] st_valid_i,
+    input  logic [     LSU_INSNS-1:0] st_busy_i,
+    input  logic [       PADDR_W-1:0] st_low_i  [     LSU_INSNS],
+    input  logic [       PADDR_W-1:0] st_high_i [     LSU_INSNS],
+    input  logic [AXI_MAX_WRITES-1:0] wb_valid_i,
+    input  logic [       PADDR_W-1:0] wb_low_i  [AXI_MAX_WRITES],
+    input  logic [       PADDR_W-1:0] wb_high_i [AXI_MAX_WRITES],
+    output logic [     LSU_INSNS-1:0] ld_valid_o,
+    output logic [     LSU_INSNS-1:0] ld_busy_o,
+    output logic [       PADDR_W-1:0] ld_low_o  [     LSU_INSNS],
+    output logic [       PADDR_W-1:0] ld_high_o [     LSU_INSNS],
 
     // First move and completion
     output logic              move_req_o,
@@ -258,12 +261,20 @@ module mvu_lsu_load
     end
   end
 
-  // A load waits for older overlapping stores to get their write responses
+  // A load waits for older overlapping stores to get their write responses.
+  // Bursts of a completed store are checked without their age, which is safe
+  // because a younger overlapping store cannot write before this load has all
+  // its data, and by then the load issues no more reads.
   always_comb begin
     order_ok = 1'b1;
     for (int index = 0; index < LSU_INSNS; index++) begin
       if (lq_older_q[ar_entry][index] && st_busy_i[index] &&
           ar_run.addr <= st_high_i[index] && st_low_i[index] <= ar_run_high) begin
+        order_ok = 1'b0;
+      end
+    end
+    for (int index = 0; index < AXI_MAX_WRITES; index++) begin
+      if (wb_valid_i[index] && ar_run.addr <= wb_high_i[index] && wb_low_i[index] <= ar_run_high) begin
         order_ok = 1'b0;
       end
     end
@@ -328,8 +339,13 @@ module mvu_lsu_load
       .wr_mask_i('1)
   );
 
+  // The beat read in the last cycle goes straight to the merge when nothing
+  // waits ahead of it, and only queues otherwise
   logic [1:0] beat_fifo_count;
-  logic beat_fifo_ready;
+  logic beat_fifo_ready, beat_fifo_valid, beat_bypass;
+  beat_item_t beat_fifo_head;
+
+  assign beat_bypass = meta_valid_q && !beat_fifo_valid;
 
   mvu_fifo #(
       .DEPTH (2),
@@ -338,14 +354,17 @@ module mvu_lsu_load
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (1'b0),
-      .push_valid_i(meta_valid_q),
+      .push_valid_i(meta_valid_q && !(beat_bypass && beat_pop)),
       .push_ready_o(beat_fifo_ready),
       .push_data_i ({meta_q, rob_data}),
-      .pop_valid_o (beat_valid),
-      .pop_ready_i (beat_pop),
-      .pop_data_o  (beat_head),
+      .pop_valid_o (beat_fifo_valid),
+      .pop_ready_i (beat_pop && beat_fifo_valid),
+      .pop_data_o  (beat_fifo_head),
       .count_o     (beat_fifo_count)
   );
+
+  assign beat_valid = beat_fifo_valid || meta_valid_q;
+  assign beat_head  = beat_fifo_valid ? beat_fifo_head : {meta_q, rob_data};
 
   assign beat_count = beat_fifo_count;
 
@@ -563,6 +582,7 @@ module mvu_lsu_load
   logic [LSU_TAG_W-1:0] perm_last_tag_q;
   logic lw_rq_valid_q;
   op_req_t lw_rq_q;
+  logic lw_rq_flushed;
   logic [VRF_BYTE_W-1:0] perm_last_byte;
   logic [GroupW-1:0] perm_first_group;
 
@@ -619,8 +639,15 @@ module mvu_lsu_load
   assign lw_opnd_ready_o = rst_ni && (write_stale_opnd || (write_go && group_head.write));
   assign move_slot_o = lq_slot_q[group_entry];
 
-  // Completion once the last group write has left
-  assign cpl_req_o = cpl_pend_q && !(wr_valid_q && wr_entry_q == cpl_entry_q);
+  // Completion once the last group write is taken. A load that wrote nothing
+  // can still be flushed while its completion waits, and then it never completes.
+  logic cpl_live;
+
+  assign cpl_live = entry_live(
+      lq_valid_q[cpl_entry_q], lq_dead_q[cpl_entry_q], lq_slot_q[cpl_entry_q], flush_i
+  );
+  assign cpl_req_o = cpl_pend_q && cpl_live &&
+      !(wr_valid_q && !wr_ready_i && wr_entry_q == cpl_entry_q);
   assign cpl_slot_o = lq_slot_q[cpl_entry_q];
 
   logic entry_free_live, entry_free_dead;
@@ -878,7 +905,8 @@ module mvu_lsu_load
         perm_last_valid_q <= 1'b1;
         perm_last_group_q <= perm_group;
         perm_last_tag_q <= run_tag_q[perm_idx];
-      end else if (lw_rq_ready_i) begin
+      end else if (lw_rq_ready_i || lw_rq_flushed) begin
+        // A request of a flushed slot is withdrawn, as the sequencer drops that slot
         lw_rq_valid_q <= 1'b0;
       end
       if (perm_run_done) begin
@@ -908,7 +936,7 @@ module mvu_lsu_load
       if (write_go && group_head.done) begin
         cpl_pend_q  <= 1'b1;
         cpl_entry_q <= group_entry;
-      end else if (entry_free_live) begin
+      end else if (entry_free_live || (cpl_pend_q && !cpl_live)) begin
         cpl_pend_q <= 1'b0;
       end
     end
@@ -918,6 +946,7 @@ module mvu_lsu_load
     acc_data_q <= acc_next_data;
   end
 
+  assign lw_rq_flushed = flush_i.valid && flush_i.slots[lw_rq_q.slot];
   assign lw_rq_valid_o = lw_rq_valid_q;
   assign lw_rq_o = lw_rq_q;
   assign wr_valid_o = wr_valid_q;
@@ -945,7 +974,9 @@ module mvu_lsu_load
 
   `MVU_ASSERT_STABLE(ArStable, axi_ar_valid_o, axi_ar_ready_i, axi_ar_o, clk_i, rst_ni)
   `MVU_ASSERT_STABLE(WrStable, wr_valid_o, wr_ready_i, wr_o, clk_i, rst_ni)
-  `MVU_ASSERT_STABLE(LwReqStable, lw_rq_valid_o, lw_rq_ready_i, lw_rq_o, clk_i, rst_ni)
+  `MVU_ASSERT(LwReqStable,
+              lw_rq_valid_o && !lw_rq_ready_i && !lw_rq_flushed |=> lw_rq_valid_o && $stable
+              (lw_rq_o), clk_i, rst_ni)
   `MVU_ASSERT(ReadIdBusy, axi_r_valid_i |-> id_busy_q[axi_r_i.id], clk_i, rst_ni)
   `MVU_ASSERT(ReadLastMatchesLen,
               r_beat |-> axi_r_i.last == (id_count_q[axi_r_i.id] + 1'b1 == id_len_q[axi_r_i.id]),

@@ -2,7 +2,9 @@
 // groups over RQ_STD, and write bursts on id 0 are decided in program order
 // once no older overlapping load still waits for data. Only beats of decided
 // bursts are assembled, shifting a two-group window onto the memory lanes, so
-// a flushed store never leaves data behind in the write queue.
+// a flushed store never leaves data behind in the write queue. A store
+// completes and leaves its entry once its last beat is on the bus, and the
+// byte range of every burst stays on view for the loads until its response.
 `include "mvu_assert.svh"
 
 module mvu_lsu_store
@@ -33,6 +35,11 @@ module mvu_lsu_store
     output logic [LSU_INSNS-1:0] st_busy_o,
     output logic [  PADDR_W-1:0] st_low_o  [LSU_INSNS],
     output logic [  PADDR_W-1:0] st_high_o [LSU_INSNS],
+
+    // Write bursts still owed a response
+    output logic [AXI_MAX_WRITES-1:0] wb_valid_o,
+    output logic [       PADDR_W-1:0] wb_low_o  [AXI_MAX_WRITES],
+    output logic [       PADDR_W-1:0] wb_high_o [AXI_MAX_WRITES],
 
     // First move and completion
     output logic              move_req_o,
@@ -77,16 +84,17 @@ module mvu_lsu_store
   localparam int unsigned DestW = VRF_BYTE_W + 2;
   localparam int unsigned WriteCountW = $clog2(AXI_MAX_WRITES + 1);
   localparam int unsigned CreditW = 10;
-  localparam int unsigned BurstCountW = 8;
   localparam int unsigned WriteQueueDepth = 4;
+  localparam int unsigned WriteQueueCountW = $clog2(WriteQueueDepth + 1);
+  localparam int unsigned BurstIdxW = $clog2(AXI_MAX_WRITES);
 
   typedef logic [RunIdxW-1:0] run_idx_t;
   typedef logic [LSU_INSN_W-1:0] entry_t;
 
   typedef struct packed {
-    entry_t             entry;
-    logic [PADDR_W-1:0] addr;
-  } burst_t;
+    entry_t entry;
+    axi_w_t beat;
+  } w_item_t;
 
   function automatic logic [BeatW-1:0] beats_of(input logic [4:0] offset,
                                                 input logic [TXN_BYTES_W-1:0] nbytes);
@@ -131,7 +139,7 @@ module mvu_lsu_store
   logic [LSU_TAG_W-1:0] sq_tag_q[LSU_INSNS];
   logic [LSU_INSNS-1:0] sq_older_q[LSU_INSNS];
   logic [PADDR_W-1:0] sq_low_q[LSU_INSNS], sq_high_q[LSU_INSNS];
-  logic [BurstCountW-1:0] sq_bursts_q[LSU_INSNS], sq_responses_q[LSU_INSNS];
+  logic [WriteQueueCountW-1:0] sq_queued_q[LSU_INSNS];
   logic [RunPtrW-1:0] sq_runs_q[LSU_INSNS];
   logic [EntryPtrW-1:0] sq_head_q, sq_tail_q;
   logic [LSU_TAG_W-1:0] tag_q;
@@ -176,6 +184,7 @@ module mvu_lsu_store
   logic [4:0] read_end_offset;
   logic sd_rq_valid_q;
   op_req_t sd_rq_q;
+  logic sd_rq_flushed;
 
   assign read_idx = run_read_q[RunIdxW-1:0];
   assign read_run = run_q[read_idx];
@@ -340,20 +349,20 @@ module mvu_lsu_store
 
   // Write data queue, released by the address handshakes
   logic w_queue_valid;
-  logic [$clog2(WriteQueueDepth + 1)-1:0] w_queue_count;
-  axi_w_t w_queue_head;
+  logic [WriteQueueCountW-1:0] w_queue_count;
+  w_item_t w_queue_head;
   logic w_send;
 
   mvu_fifo #(
       .DEPTH (WriteQueueDepth),
-      .data_t(axi_w_t)
+      .data_t(w_item_t)
   ) u_w_queue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (1'b0),
       .push_valid_i(beat_emit),
       .push_ready_o(w_queue_ready),
-      .push_data_i (w_new),
+      .push_data_i ({beat_entry, w_new}),
       .pop_valid_o (w_queue_valid),
       .pop_ready_i (w_send),
       .pop_data_o  (w_queue_head),
@@ -361,47 +370,66 @@ module mvu_lsu_store
   );
 
   assign axi_w_valid_o = w_queue_valid && sent_credit_q != '0;
-  assign axi_w_o = w_queue_head;
+  assign axi_w_o = w_queue_head.beat;
   assign w_send = axi_w_valid_o && axi_w_ready_i;
 
-  // Write responses arrive in burst order on id 0
-  logic burst_valid;
-  burst_t burst_head;
+  // Bursts waiting for their response, a ring in issue order. Each keeps the
+  // bytes it writes, which younger loads check after the store has left.
+  logic [AXI_MAX_WRITES-1:0] wb_valid_q;
+  logic [PADDR_W-1:0] wb_low_q[AXI_MAX_WRITES], wb_high_q[AXI_MAX_WRITES];
+  logic [BurstIdxW-1:0] wb_head_q, wb_tail_q;
+  logic [PADDR_W-1:0] burst_low, burst_high;
   logic b_take;
-  logic burst_ready;
-  logic [WriteCountW-1:0] burst_count;
 
-  mvu_fifo #(
-      .DEPTH (AXI_MAX_WRITES),
-      .data_t(burst_t)
-  ) u_burst_fifo (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
-      .push_valid_i(aw_issue),
-      .push_ready_o(burst_ready),
-      .push_data_i ({aw_entry, aw_addr}),
-      .pop_valid_o (burst_valid),
-      .pop_ready_i (b_take),
-      .pop_data_o  (burst_head),
-      .count_o     (burst_count)
-  );
+  assign burst_low  = aw_started_q ? aw_addr : aw_run.addr;
+  assign burst_high = (aw_len == aw_left) ? aw_run_high : aw_addr + (PADDR_W'(aw_len) << 5) - 1'b1;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_valid_q <= '0;
+      wb_head_q  <= '0;
+      wb_tail_q  <= '0;
+      for (int index = 0; index < AXI_MAX_WRITES; index++) begin
+        wb_low_q[index]  <= '0;
+        wb_high_q[index] <= '0;
+      end
+    end else begin
+      if (b_take) begin
+        wb_valid_q[wb_head_q] <= 1'b0;
+        wb_head_q <= wb_head_q + 1'b1;
+      end
+      if (aw_issue) begin
+        wb_valid_q[wb_tail_q] <= 1'b1;
+        wb_low_q[wb_tail_q] <= burst_low;
+        wb_high_q[wb_tail_q] <= burst_high;
+        wb_tail_q <= wb_tail_q + 1'b1;
+      end
+    end
+  end
+
+  assign wb_valid_o = wb_valid_q;
+  assign wb_low_o = wb_low_q;
+  assign wb_high_o = wb_high_q;
+
+  // Write responses arrive in burst order on id 0
   assign axi_b_ready_o = rst_ni;
   assign b_take = axi_b_valid_i && axi_b_ready_o;
   assign err_valid_o = b_take && axi_b_i.resp[1];
-  assign err_addr_o = burst_head.addr;
+  assign err_addr_o = {wb_low_q[wb_head_q][PADDR_W-1:5], 5'b0};
 
-  // Completion and freeing, oldest first
-  logic head_done, entry_free_live, entry_free_dead;
+  // Completion once every beat is on the bus, oldest first
+  logic head_done, head_beats_sent, entry_free_live, entry_free_dead;
 
-  assign head_done = sq_valid_q[head_entry] && !sq_dead_q[head_entry] && sq_issued_q[head_entry] &&
-      sq_bursts_q[head_entry] == sq_responses_q[head_entry];
+  assign head_beats_sent = sq_queued_q[head_entry] == '0 || (sq_queued_q[head_entry] == 1 &&
+      w_send && w_queue_head.entry == head_entry);
+  assign head_done = entry_live(
+      sq_valid_q[head_entry], sq_dead_q[head_entry], sq_slot_q[head_entry], flush_i
+  ) && sq_issued_q[head_entry] && sq_runs_q[head_entry] == '0 && head_beats_sent;
   assign cpl_req_o = head_done;
   assign cpl_slot_o = sq_slot_q[head_entry];
   assign entry_free_live = head_done && cpl_grant_i;
   assign entry_free_dead = sq_valid_q[head_entry] && sq_dead_q[head_entry] &&
-      sq_runs_q[head_entry] == '0 && sq_bursts_q[head_entry] == sq_responses_q[head_entry];
+      sq_runs_q[head_entry] == '0;
 
   // Store instruction table
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -421,8 +449,7 @@ module mvu_lsu_store
         sq_older_q[index] <= '0;
         sq_low_q[index] <= '0;
         sq_high_q[index] <= '0;
-        sq_bursts_q[index] <= '0;
-        sq_responses_q[index] <= '0;
+        sq_queued_q[index] <= '0;
         sq_runs_q[index] <= '0;
       end
     end else begin
@@ -435,6 +462,9 @@ module mvu_lsu_store
             RunPtrW'(run_push && push_entry == entry_t'(index)) -
             RunPtrW'((beat_drop || (beat_emit && beat_last)) &&
                      beat_entry == entry_t'(index));
+        sq_queued_q[index] <= sq_queued_q[index] +
+            WriteQueueCountW'(beat_emit && beat_entry == entry_t'(index)) -
+            WriteQueueCountW'(w_send && w_queue_head.entry == entry_t'(index));
       end
 
       if (run_push) begin
@@ -447,8 +477,6 @@ module mvu_lsu_store
           sq_slot_q[tail_entry] <= run_i.slot;
           sq_tag_q[tail_entry] <= tag_q;
           sq_older_q[tail_entry] <= ld_valid_i;
-          sq_bursts_q[tail_entry] <= '0;
-          sq_responses_q[tail_entry] <= '0;
           sq_tail_q <= sq_tail_q + 1'b1;
           tag_q <= tag_q + 1'b1;
         end
@@ -465,17 +493,11 @@ module mvu_lsu_store
         end
       end
 
-      if (aw_issue) begin
-        sq_bursts_q[aw_entry] <= sq_bursts_q[aw_entry] + 1'b1;
-        if (aw_needs_move) begin
-          sq_moved_q[aw_entry] <= 1'b1;
-        end
+      if (aw_issue && aw_needs_move) begin
+        sq_moved_q[aw_entry] <= 1'b1;
       end
       if (aw_run_done && aw_run.last) begin
         sq_issued_q[aw_entry] <= 1'b1;
-      end
-      if (b_take) begin
-        sq_responses_q[burst_head.entry] <= sq_responses_q[burst_head.entry] + 1'b1;
       end
 
       if (entry_free_live || entry_free_dead) begin
@@ -538,6 +560,7 @@ module mvu_lsu_store
       window_bytes_q <= '0;
       window_prev_bytes_q <= '0;
     end else begin
+      // A request of a flushed slot is withdrawn, as the sequencer drops that slot
       if (read_issue) begin
         sd_rq_valid_q <= 1'b1;
         sd_rq_q <= '0;
@@ -552,7 +575,7 @@ module mvu_lsu_store
         sd_rq_q.mask_valid <= read_run.masked;
         sd_rq_q.mask_base <= group_first_elem(read_group, read_run.vreg, read_run.eew);
         sd_rq_q.mask_last <= read_run.masked && read_run.last && read_group == read_group_last;
-      end else if (sd_rq_ready_i) begin
+      end else if (sd_rq_ready_i || sd_rq_flushed) begin
         sd_rq_valid_q <= 1'b0;
       end
       if (read_run_done) begin
@@ -611,6 +634,7 @@ module mvu_lsu_store
     end
   end
 
+  assign sd_rq_flushed = flush_i.valid && flush_i.slots[sd_rq_q.slot];
   assign sd_rq_valid_o = sd_rq_valid_q;
   assign sd_rq_o = sd_rq_q;
   assign axi_aw_valid_o = aw_valid_q;
@@ -620,10 +644,9 @@ module mvu_lsu_store
   always_comb begin
     for (int index = 0; index < LSU_INSNS; index++) begin
       st_valid_o[index] = sq_valid_q[index];
-      st_busy_o[index] = sq_valid_q[index] && !sq_dead_q[index] && sq_has_range_q[index] &&
-          !(sq_issued_q[index] && sq_bursts_q[index] == sq_responses_q[index]);
-      st_low_o[index] = sq_low_q[index];
-      st_high_o[index] = sq_high_q[index];
+      st_busy_o[index]  = sq_valid_q[index] && !sq_dead_q[index] && sq_has_range_q[index];
+      st_low_o[index]   = sq_low_q[index];
+      st_high_o[index]  = sq_high_q[index];
     end
   end
 
@@ -640,12 +663,14 @@ module mvu_lsu_store
 
   `MVU_ASSERT_STABLE(AwStable, axi_aw_valid_o, axi_aw_ready_i, axi_aw_o, clk_i, rst_ni)
   `MVU_ASSERT_STABLE(WStable, axi_w_valid_o, axi_w_ready_i, axi_w_o, clk_i, rst_ni)
-  `MVU_ASSERT_STABLE(SdReqStable, sd_rq_valid_o, sd_rq_ready_i, sd_rq_o, clk_i, rst_ni)
-  `MVU_ASSERT(BurstsTracked, burst_count == writes_out_q, clk_i, rst_ni)
+  `MVU_ASSERT(SdReqStable,
+              sd_rq_valid_o && !sd_rq_ready_i && !sd_rq_flushed |=> sd_rq_valid_o && $stable
+              (sd_rq_o), clk_i, rst_ni)
+  `MVU_ASSERT(BurstsTracked, $countones(wb_valid_q) == int'(writes_out_q), clk_i, rst_ni)
   `MVU_ASSERT(WriteQueueCount, w_queue_count <= ($clog2(WriteQueueDepth + 1))'(WriteQueueDepth),
               clk_i, rst_ni)
-  `MVU_ASSERT(BurstRoom, aw_issue |-> burst_ready, clk_i, rst_ni)
-  `MVU_ASSERT(ResponseExpected, axi_b_valid_i |-> burst_valid, clk_i, rst_ni)
+  `MVU_ASSERT(BurstRoom, aw_issue |-> !wb_valid_q[wb_tail_q], clk_i, rst_ni)
+  `MVU_ASSERT(ResponseExpected, axi_b_valid_i |-> wb_valid_q[wb_head_q], clk_i, rst_ni)
   `MVU_ASSERT(SingleWriteId, axi_b_valid_i |-> axi_b_i.id == '0, clk_i, rst_ni)
   `MVU_ASSERT(OpenRunHasEntry,
               run_push && !run_i.first |-> sq_valid_q[open_entry] && !sq_closed_q[open_entry],

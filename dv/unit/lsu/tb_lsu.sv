@@ -73,8 +73,11 @@ module tb_lsu;
   int unsigned mem_lat_min = 20, mem_lat_max = 200;
   int unsigned tlb_lat_max = 30;
   int unsigned ready_percent = 75;
+  int unsigned rq_ready_percent = 75;
+  int unsigned kill_permille = 4;
   int unsigned vrf_lat_max = 4;
   int unsigned err_percent = 0;
+  int unsigned b_extra = 0;
   bit fixed_memory = 0;
   bit random_kills = 0;
   bit random_clears = 0;
@@ -519,13 +522,17 @@ module tb_lsu;
     return 0;
   endfunction
 
-  // Requests still presented for slots that are gone
-  function automatic bit stale_requests();
+  // A request of a flushed slot may be presented in the kill cycle only
+  int unsigned flushed_requests = 0;
+
+  task automatic check_request_slots(logic [NUM_SLOTS-1:0] flushed);
     foreach (rq_valid[index]) begin
-      if (rq_valid[index] && !slot_valid[rq[index].slot]) return 1;
+      if (rq_valid[index] && flushed[rq[index].slot]) flushed_requests++;
+      if (rq_valid[index] && !slot_valid[rq[index].slot] && !flushed[rq[index].slot]) begin
+        fail($sformatf("requester %0d presents a request of gone slot %0d", index, rq[index].slot));
+      end
     end
-    return 0;
-  endfunction
+  endtask
 
   // Hazard check of a request against every older slot
   function automatic bit request_clear(op_req_t request);
@@ -586,11 +593,14 @@ module tb_lsu;
   // ------------------------------------------------------------------------
   // AXI memory model
   // ------------------------------------------------------------------------
+  // A byte written between a read's address and its data beat is returned
+  // poisoned, because correct ordering never lets a load use such a byte
   typedef struct {
     axi_ar_t     req;
     int unsigned ready_at;
     int          sent;
     bit          error;
+    bit          dirty[int];
   } read_burst_t;
 
   typedef struct {
@@ -678,6 +688,7 @@ module tb_lsu;
 
   task automatic step_models();
     logic [NUM_SLOTS-1:0] flushed;
+    bit kill_raised;
     flushed = '0;
     if (first_after_reset) begin
       if (!(disp_valid && disp_ready)) fail("dispatch not taken in the first cycle after reset");
@@ -797,6 +808,7 @@ module tb_lsu;
     end
 
     // Requests into the stub
+    check_request_slots(flushed);
     foreach (rq_valid[index]) begin
       if (rq_valid[index] && rq_ready[index]) rq_queue[index].push_back(rq[index]);
     end
@@ -809,7 +821,9 @@ module tb_lsu;
     // Kill, and kill done once committed work is over
     kill  <= 1'b0;
     flush <= '0;
+    kill_raised = 0;
     if (kill_timer == 0 && !killing) begin
+      kill_raised = 1;
       kill <= 1'b1;
       flush.valid <= 1'b1;
       flush.slots <= flush_slots();
@@ -820,11 +834,11 @@ module tb_lsu;
     end else if (kill_timer > 0) begin
       kill_timer--;
     end
-    if (killing && !kill && !kill_busy && !any_slot_valid() && !stale_requests()) begin
+    if (killing && !kill && !kill_busy && !any_slot_valid()) begin
       killing   = 0;
       trap_hold = 0;
     end
-    if (random_kills && !killing && kill_timer < 0 && chance(1) && chance(40)) begin
+    if (random_kills && !killing && kill_timer < 0 && rnd(1000) < kill_permille) begin
       kill_timer = 0;
     end
 
@@ -869,8 +883,9 @@ module tb_lsu;
       end
     end
 
+    // The sequencer takes no request of a flushed slot in the kill cycle
     foreach (rq_ready[index]) begin
-      rq_ready[index] <= (rq_valid[index] && !slot_valid[rq[index].slot]) || chance(ready_percent);
+      rq_ready[index] <= chance(rq_ready_percent) && !kill_raised;
     end
     wr_ready <= chance(ready_percent);
 
@@ -892,6 +907,10 @@ module tb_lsu;
   endtask
 
   task automatic step_tlb();
+    // kill_busy covers every request presented or owed a response
+    if (!kill_busy && (tlb_queue.size() != 0 || tlb_req_valid || tlb_rsp_valid)) begin
+      fail("TLB request outstanding while kill_busy is low");
+    end
     if (tlb_req_valid && tlb_req_ready) begin
       tlb_entry_t  entry;
       int unsigned at;
@@ -972,7 +991,10 @@ module tb_lsu;
         r_valid <= 1'b1;
         r.id <= burst.req.id;
         for (int index = 0; index < 32; index++) begin
-          r.data[8*index+:8] <= mem_read(addr + 64'(index));
+          byte unsigned value;
+          value = mem_read(addr + 64'(index));
+          if (burst.dirty.exists(burst.sent * 32 + index)) value = value ^ 8'ha5;
+          r.data[8*index+:8] <= value;
         end
         r.resp <= burst.error ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
         r.last <= burst.sent == int'(burst.req.len);
@@ -1013,7 +1035,8 @@ module tb_lsu;
       end
       if (w.last) begin
         int unsigned at;
-        at = cycle + (fixed_memory ? 40 : mem_lat_min + rnd(mem_lat_max - mem_lat_min + 1));
+        at = cycle + b_extra +
+            (fixed_memory ? 40 : mem_lat_min + rnd(mem_lat_max - mem_lat_min + 1));
         if (at <= b_last_at) at = b_last_at + 1;
         writes[target].ready_at = at;
         b_last_at = at;
@@ -1029,7 +1052,15 @@ module tb_lsu;
       foreach (burst.data[beat]) begin
         for (int index = 0; index < 32; index++) begin
           if (burst.strb[beat][index]) begin
-            mem[burst.req.addr+64'(beat*32+index)] = burst.data[beat][8*index+:8];
+            longint unsigned addr;
+            addr = burst.req.addr + 64'(beat * 32 + index);
+            mem[addr] = burst.data[beat][8*index+:8];
+            foreach (reads[read]) begin
+              if (addr >= reads[read].req.addr &&
+                  addr < reads[read].req.addr + 64'(int'(reads[read].req.len) + 1) * 32) begin
+                reads[read].dirty[int'(addr-reads[read].req.addr)] = 1;
+              end
+            end
           end
         end
       end
@@ -1340,6 +1371,56 @@ module tb_lsu;
         prog.push_back(make_insn(0, OP_NORMAL, 1, 4, 4, Va4k + 64'h1000, 128, 0, 1));
         add_random(100, 1);
       end
+      "drain": begin
+        // Slow write responses: a store completes and its slot is reused long
+        // before its response, and a younger overlapping load must still wait
+        b_extra = 150;
+        mem_lat_min = 20;
+        mem_lat_max = 40;
+        for (int index = 0; index < 12; index++) begin
+          longint unsigned base;
+          int eew;
+          base = Va4k + 64'h3000 + 64'(rnd(8) * 64);
+          eew  = rnd(4);
+          prog.push_back(make_insn(1, OP_NORMAL, 3, 1, 8, base, 8, 0, 1));
+          for (int filler = 0; filler < 6; filler++) begin
+            prog.push_back(make_insn(
+                           chance(
+                               30
+                           ),
+                           OP_NORMAL,
+                           0,
+                           1,
+                           16 + filler,
+                           Va4k + 64'h6000 + 64'(filler * 64),
+                           32,
+                           0,
+                           1
+                           ));
+          end
+          prog.push_back(make_insn(
+                         0, OP_NORMAL, eew, 1, 4, base + 64'(rnd(64 >> eew) << eew), 16 >> eew, 0, 1
+                         ));
+        end
+        add_random(150, 1);
+      end
+      "flush_busy": begin
+        // Frequent kills while slow translations hold the commit pointer in its
+        // data phase and the register file is slow to take requests
+        random_kills = 1;
+        kill_permille = 20;
+        rq_ready_percent = 15;
+        tlb_lat_max = 60;
+        for (int index = 0; index < 300; index++) begin
+          insn_t insn;
+          insn = random_insn(4);
+          if (chance(50)) begin
+            insn.base = Va4k + 64'((1 + rnd(3)) * 4096) - 64'((insn.evl << insn.eew) / 2);
+            insn.base = insn.base & ~64'((1 << insn.eew) - 1);
+          end
+          prog.push_back(insn);
+        end
+      end
       "bus_error": begin
         err_percent   = 10;
         random_clears = 1;
@@ -1401,6 +1482,7 @@ module tb_lsu;
     iterations = 64;
     fixed_memory = 1;
     ready_percent = 100;
+    rq_ready_percent = 100;
     dispatch_percent = 100;
     vrf_lat_max = 0;
     tlb_lat_max = 2;
@@ -1445,6 +1527,7 @@ module tb_lsu;
     if (test_name != "bandwidth") begin
       $display("%0d instructions, %0d faults, %0d kills, %0d bus errors, %0d TLB requests",
                prog.size(), faults_seen, kills_done, errors_sent, tlb_requests);
+      $display("%0d requests of flushed slots met their kill", flushed_requests);
     end
     if (faults_seen != 0)
       $display("longest fault answer %0d cycles after its TLB response", max_fault_latency);

@@ -1,0 +1,58 @@
+#!/usr/bin/env bash
+# Apply each mutant of the units in CI to a copy and run the test named for it
+set -uo pipefail
+table=dv/mutants/mutants.tsv
+units=$(grep -v '^#' dv/mutants/ci_units 2>/dev/null | tr '\n' ' ')
+work=${BUILD:-build}/mutants
+mkdir -p "$work"
+
+run_mutant() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 bench=$6 test=$7 seed=$8 work=$9
+  local dir=$work/$id name=${bench##*/}
+  rm -rf "$dir"; mkdir -p "$dir"; cp -r rtl dv "$dir"/
+  local current; current=$(sed -n "${line}p" "$dir/$file" | sed 's/^\s*//')
+  [ "$current" = "$old" ] || { echo "$id GONE (line $file:$line changed)"; return; }
+  python3 - "$dir/$file" "$line" "$old" "$new" <<'PY'
+import sys
+path, line, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
+lines = open(path).read().split("\n")
+indent = lines[line - 1][: len(lines[line - 1]) - len(lines[line - 1].lstrip())]
+lines[line - 1] = indent + new
+open(path, "w").write("\n".join(lines))
+PY
+  (cd "$dir" && verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+     --x-assign unique --x-initial unique -f "dv/$bench/$name.f" --top-module "tb_$name" -Mdir obj -o tb > build.log 2>&1) \
+    || { echo "$id NOBUILD"; return; }
+  (cd "$dir" && timeout 300 obj/tb +test="$test" +seed="$seed" +verilator+seed+"$seed" \
+     +verilator+rand+reset+2 > run.log 2>&1)
+  local rc=$?
+  if [ $rc -eq 124 ]; then echo "$id TIMEOUT"; return; fi
+  if [ $rc -eq 0 ] && grep -q '^TEST PASSED' "$dir/run.log" && ! grep -q -E '%Error|TEST FAILED' "$dir/run.log"; then
+    echo "$id SURVIVED"
+  else
+    echo "$id KILLED"
+  fi
+  rm -rf "$dir/obj"
+}
+export -f run_mutant
+
+rows=$(grep -v '^#' "$table" | awk -F'\t' -v units="$units" '
+  { split(units, u, " "); for (i in u) if ($2 ~ ("rtl/mvu_" u[i])) { print; break } }')
+[ -n "$rows" ] || { echo "no mutants for the units in CI"; exit 1; }
+results=$(printf '%s\n' "$rows" | while IFS=$'\t' read -r id file line kind old new test; do
+  read -r bench tname seed <<< "$test"
+  printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$bench" "$tname" "$seed" "$work"
+done | xargs -0 -n 9 -P "${JOBS:-$(nproc)}" bash -c 'run_mutant "$@"' _)
+printf '%s\n' "$results" | sort
+waived=$(grep -v '^#' dv/mutants/waivers 2>/dev/null | awk '{print $1}' | tr '\n' ' ')
+bad=0
+while read -r id verdict _; do
+  case $verdict in
+    KILLED) ;;
+    SURVIVED) [[ " $waived " == *" $id "* ]] || bad=$((bad + 1)) ;;
+    *) bad=$((bad + 1)) ;;
+  esac
+done <<< "$results"
+killed=$(grep -c KILLED <<< "$results")
+echo "mutants: $killed killed of $(wc -l <<< "$results"), $bad not killed or not run"
+[ $bad -eq 0 ]
