@@ -1,0 +1,403 @@
+// Sequencer: the table of eight in-flight slots, the commit pointer and
+// in-order dispatch to the units. A decoded uop takes a free slot in the cycle
+// its unit accepts it, and the slot stays until the instruction has both
+// retired and completed. Compute uops are held while any memory slot has an
+// open pre-pass, so only memory slots can be uncommitted and a kill flushes
+// nothing else. Operand requests are gated by the scoreboard in mvu_seq_sb.
+`include "mvu_assert.svh"
+
+module mvu_seq
+  import mvu_pkg::*;
+(
+  input logic clk_i,
+  // Assertions sample the reset synchronously through disable iff
+  // verilator lint_off SYNCASYNCNET
+  input logic rst_ni,
+  // verilator lint_on SYNCASYNCNET
+
+  // Issue side
+  input  logic                     disp_valid_i,
+  output logic                     disp_ready_o,
+  input  uop_t                     disp_uop_i,
+  output logic        [SLOT_W-1:0] disp_slot_o,
+  output slot_info_t               slot_info_o   [NUM_SLOTS],
+  output commit_ptr_t              commit_ptr_o,
+  input  logic                     retire_valid_i,
+  input  logic        [SLOT_W-1:0] retire_slot_i,
+  input  logic                     kill_i,
+  output flush_t                   flush_o,
+
+  // Units
+  output logic  [NUM_UNITS-1:0] unit_disp_valid_o,
+  input  logic  [NUM_UNITS-1:0] unit_disp_ready_i,
+  output disp_t                 unit_disp_o,
+
+  // Operand requests
+  input  logic    [   NUM_RQ-1:0] rq_valid_i,
+  output logic    [   NUM_RQ-1:0] rq_ready_o,
+  input  op_req_t                 rq_i          [   NUM_RQ],
+  output logic    [   NUM_RQ-1:0] vrf_rq_valid_o,
+  input  logic    [   NUM_RQ-1:0] vrf_rq_ready_i,
+  output op_req_t                 vrf_rq_o      [   NUM_RQ],
+  output logic    [NUM_SLOTS-1:0] slot_older_o  [NUM_SLOTS],
+
+  // Register file and unit reports
+  input wr_done_t              wr_done_i  [NUM_WP],
+  input rd_done_t              rd_done_i  [NUM_RQ],
+  input logic     [NUM_WP-1:0] cpl_valid_i,
+  input cpl_t                  cpl_i      [NUM_WP],
+
+  // Memory path
+  input  logic                  prepass_valid_i,
+  input  prepass_t              prepass_i,
+  input  logic                  moved_valid_i,
+  input  logic     [SLOT_W-1:0] moved_slot_i,
+  output logic                  mem_idle_o
+);
+
+  typedef logic [NUM_SLOTS-1:0] slot_mask_t;
+
+  typedef struct packed {
+    cause_e                cause;
+    logic [XLEN-1:0]       tval;
+    logic [ELEM_IDX_W-1:0] elem;
+    logic [4:0]            fflags;
+    logic                  vxsat;
+    logic [XLEN-1:0]       scalar;
+  } slot_result_t;
+
+  function automatic slot_mask_t slot_bit(input logic [SLOT_W-1:0] slot);
+    return slot_mask_t'(1) << slot;
+  endfunction
+
+  // Slot table
+  slot_mask_t valid_q, valid_d;
+  slot_mask_t mem_q, mem_d;
+  slot_mask_t retired_q, retired_d;
+  slot_mask_t complete_q, complete_d;
+  slot_mask_t prepass_done_q, prepass_done_d;
+  slot_mask_t fault_q, fault_d;
+  slot_mask_t trim_q, trim_d;
+  slot_mask_t moved_q, moved_d;
+  slot_mask_t killed_q, killed_d;
+  slot_mask_t older_q[NUM_SLOTS];
+  slot_mask_t older_d[NUM_SLOTS];
+  slot_result_t result_q[NUM_SLOTS];
+  slot_result_t result_d[NUM_SLOTS];
+
+  // Commit pointer
+  slot_mask_t open_prepass;
+  slot_mask_t pointer;
+  slot_mask_t younger_than_pointer;
+  slot_mask_t flush_slots;
+  logic pointer_valid;
+  logic pointer_committed;
+  logic [SLOT_W-1:0] pointer_slot;
+
+  assign open_prepass  = valid_q & mem_q & (~prepass_done_q | fault_q);
+  assign pointer_valid = |open_prepass;
+
+  always_comb begin
+    pointer_slot = '0;
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      pointer[slot] = open_prepass[slot] && ((open_prepass & older_q[slot]) == '0);
+      if (pointer[slot]) begin
+        pointer_slot = SLOT_W'(slot);
+      end
+    end
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      younger_than_pointer[slot] = valid_q[slot] && ((older_q[slot] & pointer) != '0);
+    end
+  end
+
+  assign pointer_committed = ((pointer & (moved_q | fault_q)) != '0);
+
+  // Without a pointer every slot is committed and a kill leaves the table alone
+  assign flush_slots = pointer_valid ?
+      (younger_than_pointer | (pointer_committed ? '0 : pointer)) : '0;
+
+  assign commit_ptr_o.valid = pointer_valid;
+  assign commit_ptr_o.slot = pointer_slot;
+  assign commit_ptr_o.committed = pointer_committed;
+
+  assign flush_o.valid = kill_i;
+  assign flush_o.slots = kill_i ? flush_slots : '0;
+
+  // Free slot choice
+  logic free_any;
+  logic [SLOT_W-1:0] free_first;
+  logic offer_hold_q;
+  logic [SLOT_W-1:0] offer_slot_q;
+
+  always_comb begin
+    free_any   = ~&valid_q;
+    free_first = '0;
+    for (int slot = NUM_SLOTS - 1; slot >= 0; slot--) begin
+      if (!valid_q[slot]) begin
+        free_first = SLOT_W'(slot);
+      end
+    end
+  end
+
+  // A uop offered to a unit that is not ready keeps its slot, so the unit sees
+  // a stable payload even when a lower slot frees meanwhile
+  assign disp_slot_o = offer_hold_q ? offer_slot_q : free_first;
+
+  // Dispatch
+  logic any_fault;
+  logic uop_is_mem;
+  logic dispatch_allowed;
+  logic disp_fire;
+  logic [NUM_UNITS-1:0] uop_unit;
+
+  assign any_fault = ((valid_q & fault_q) != '0);
+  assign uop_is_mem = (disp_uop_i.unit == UNIT_LSU);
+  assign uop_unit = (32'(disp_uop_i.unit) < NUM_UNITS) ? (NUM_UNITS'(1) << disp_uop_i.unit) : '0;
+
+  assign dispatch_allowed = disp_valid_i && free_any && !kill_i && !any_fault &&
+      (uop_is_mem || !pointer_valid);
+
+  assign unit_disp_valid_o = dispatch_allowed ? uop_unit : '0;
+  assign disp_ready_o = ((unit_disp_valid_o & unit_disp_ready_i) != '0);
+  assign disp_fire = disp_ready_o;
+
+  assign unit_disp_o.slot = disp_slot_o;
+  assign unit_disp_o.uop = disp_uop_i;
+
+  // Slot events
+  slot_mask_t alloc_set;
+  slot_mask_t retire_set;
+  slot_mask_t complete_set;
+  slot_mask_t prepass_set;
+  slot_mask_t moved_set;
+  slot_mask_t flush_set;
+  slot_mask_t release_set;
+
+  always_comb begin
+    complete_set = '0;
+    for (int wp = 0; wp < NUM_WP; wp++) begin
+      if (cpl_valid_i[wp]) begin
+        complete_set = complete_set | slot_bit(cpl_i[wp].slot);
+      end
+    end
+  end
+
+  assign alloc_set = disp_fire ? slot_bit(disp_slot_o) : '0;
+  assign retire_set = retire_valid_i ? slot_bit(retire_slot_i) : '0;
+  assign prepass_set = prepass_valid_i ? slot_bit(prepass_i.slot) : '0;
+  assign moved_set = moved_valid_i ? slot_bit(moved_slot_i) : '0;
+  assign flush_set = kill_i ? flush_slots : '0;
+
+  // A faulted slot stays until it has seen a kill. While it is in the table it
+  // is the commit pointer, so the kill that follows its trap response flushes
+  // everything younger, including uops that issue decoded but never dispatched.
+  // A slot that already saw a kill found its fault before that kill's done,
+  // and the core sends no second kill for it.
+  assign release_set = valid_q & (retired_q | retire_set) & (complete_q | complete_set) &
+      (~fault_q | killed_q);
+
+  // Slot next state
+  always_comb begin
+    valid_d = (valid_q & ~release_set & ~flush_set) | alloc_set;
+    mem_d = mem_q;
+    retired_d = retired_q | retire_set;
+    complete_d = complete_q | complete_set;
+    prepass_done_d = prepass_done_q | prepass_set;
+    fault_d = fault_q;
+    trim_d = trim_q;
+    moved_d = moved_q | moved_set;
+    killed_d = kill_i ? (killed_q | valid_q) : killed_q;
+    result_d = result_q;
+
+    if (prepass_valid_i) begin
+      fault_d[prepass_i.slot] = (prepass_i.kind == PP_FAULT);
+      trim_d[prepass_i.slot] = (prepass_i.kind == PP_TRIM);
+      result_d[prepass_i.slot].cause = prepass_i.cause;
+      result_d[prepass_i.slot].tval = prepass_i.tval;
+      result_d[prepass_i.slot].elem = prepass_i.elem;
+    end
+
+    for (int wp = 0; wp < NUM_WP; wp++) begin
+      if (cpl_valid_i[wp]) begin
+        result_d[cpl_i[wp].slot].fflags = cpl_i[wp].fflags;
+        result_d[cpl_i[wp].slot].vxsat  = cpl_i[wp].vxsat;
+        result_d[cpl_i[wp].slot].scalar = cpl_i[wp].scalar;
+      end
+    end
+
+    if (disp_fire) begin
+      mem_d[disp_slot_o] = uop_is_mem;
+      retired_d[disp_slot_o] = 1'b0;
+      complete_d[disp_slot_o] = 1'b0;
+      prepass_done_d[disp_slot_o] = 1'b0;
+      fault_d[disp_slot_o] = 1'b0;
+      trim_d[disp_slot_o] = 1'b0;
+      moved_d[disp_slot_o] = 1'b0;
+      killed_d[disp_slot_o] = 1'b0;
+      result_d[disp_slot_o] = '0;
+    end
+  end
+
+  // Age matrix, row i holds the slots older than slot i. A new slot is younger
+  // than every slot in the table, and its column is cleared in every row.
+  always_comb begin
+    for (int row = 0; row < NUM_SLOTS; row++) begin
+      older_d[row] = older_q[row];
+      if (disp_fire) begin
+        older_d[row][disp_slot_o] = 1'b0;
+      end
+    end
+    if (disp_fire) begin
+      older_d[disp_slot_o] = valid_q;
+    end
+  end
+
+  logic offer_hold_d;
+  assign offer_hold_d = (unit_disp_valid_o != '0) && !disp_fire;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      mem_q <= '0;
+      retired_q <= '0;
+      complete_q <= '0;
+      prepass_done_q <= '0;
+      fault_q <= '0;
+      trim_q <= '0;
+      moved_q <= '0;
+      killed_q <= '0;
+      offer_hold_q <= 1'b0;
+      offer_slot_q <= '0;
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        older_q[slot]  <= '0;
+        result_q[slot] <= '0;
+      end
+    end else begin
+      valid_q <= valid_d;
+      mem_q <= mem_d;
+      retired_q <= retired_d;
+      complete_q <= complete_d;
+      prepass_done_q <= prepass_done_d;
+      fault_q <= fault_d;
+      trim_q <= trim_d;
+      moved_q <= moved_d;
+      killed_q <= killed_d;
+      offer_hold_q <= offer_hold_d;
+      offer_slot_q <= disp_slot_o;
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        older_q[slot]  <= older_d[slot];
+        result_q[slot] <= result_d[slot];
+      end
+    end
+  end
+
+  // Table outputs
+  always_comb begin
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      slot_info_o[slot].valid = valid_q[slot];
+      slot_info_o[slot].complete = complete_q[slot];
+      slot_info_o[slot].prepass_done = prepass_done_q[slot];
+      slot_info_o[slot].fault = fault_q[slot];
+      slot_info_o[slot].trim = trim_q[slot];
+      slot_info_o[slot].cause = result_q[slot].cause;
+      slot_info_o[slot].tval = result_q[slot].tval;
+      slot_info_o[slot].elem = result_q[slot].elem;
+      slot_info_o[slot].fflags = result_q[slot].fflags;
+      slot_info_o[slot].vxsat = result_q[slot].vxsat;
+      slot_info_o[slot].scalar = result_q[slot].scalar;
+      slot_older_o[slot] = older_q[slot] & valid_q;
+    end
+  end
+
+  assign mem_idle_o = ((valid_q & mem_q) == '0);
+
+  // Scoreboard
+  mvu_seq_sb u_sb (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .slot_valid_q_i   (valid_q),
+      .slot_older_q_i   (older_q),
+      .slot_valid_d_i   (valid_d),
+      .slot_older_d_i   (older_d),
+      .alloc_valid_i    (disp_fire),
+      .alloc_slot_i     (disp_slot_o),
+      .alloc_rd_groups_i(disp_uop_i.rd_groups),
+      .alloc_wr_groups_i(disp_uop_i.wr_groups),
+      .complete_set_i   (complete_set),
+      .flush_set_i      (flush_set),
+      .wr_done_i        (wr_done_i),
+      .rd_done_i        (rd_done_i),
+      .rq_valid_i       (rq_valid_i),
+      .rq_ready_o       (rq_ready_o),
+      .rq_i             (rq_i),
+      .vrf_rq_valid_o   (vrf_rq_valid_o),
+      .vrf_rq_ready_i   (vrf_rq_ready_i),
+      .vrf_rq_o         (vrf_rq_o)
+  );
+
+  // Ages
+`ifndef SYNTHESIS
+  logic age_error;
+  always_comb begin
+    age_error = 1'b0;
+    for (int row = 0; row < NUM_SLOTS; row++) begin
+      for (int col = 0; col < NUM_SLOTS; col++) begin
+        if (valid_q[row] && valid_q[col]) begin
+          if (row == col && older_q[row][col]) age_error = 1'b1;
+          if (row != col && (older_q[row][col] == older_q[col][row])) age_error = 1'b1;
+        end
+      end
+    end
+  end
+
+  logic [NUM_WP-1:0] cpl_collision;
+  always_comb begin
+    cpl_collision = '0;
+    for (int wp = 0; wp < NUM_WP; wp++) begin
+      for (int other = 0; other < wp; other++) begin
+        if (cpl_valid_i[wp] && cpl_valid_i[other] && cpl_i[wp].slot == cpl_i[other].slot) begin
+          cpl_collision[wp] = 1'b1;
+        end
+      end
+    end
+  end
+`endif
+
+  `MVU_ASSERT(AgesConsistent, !age_error, clk_i, rst_ni)
+  `MVU_ASSERT(PointerOneHot, $onehot0(pointer), clk_i, rst_ni)
+  `MVU_ASSERT(OneUnitOffered, $onehot0(unit_disp_valid_o), clk_i, rst_ni)
+
+  // Dispatch rules
+  `MVU_ASSERT(KnownUnit, disp_valid_i |-> uop_unit != '0, clk_i, rst_ni)
+  `MVU_ASSERT(DispatchIntoFreeSlot, disp_fire |-> !valid_q[disp_slot_o], clk_i, rst_ni)
+  `MVU_ASSERT(NoDispatchAfterFault, disp_fire |-> !any_fault, clk_i, rst_ni)
+  `MVU_ASSERT(ComputeIsCommitted, disp_fire && !uop_is_mem |-> !pointer_valid, clk_i, rst_ni)
+  `MVU_ASSERT(OfferKeepsSlot,
+              offer_hold_q && unit_disp_valid_o != '0 |-> disp_slot_o == offer_slot_q, clk_i,
+              rst_ni)
+
+  // Slot events arrive for live slots only
+  `MVU_ASSERT(RetireLiveSlot,
+              retire_valid_i |-> valid_q[retire_slot_i] && !retired_q[retire_slot_i], clk_i, rst_ni)
+  `MVU_ASSERT(CompleteLiveSlot, (complete_set & ~(valid_q & ~complete_q)) == '0, clk_i, rst_ni)
+  `MVU_ASSERT(CompleteOncePerCycle, cpl_collision == '0, clk_i, rst_ni)
+  `MVU_ASSERT(
+      PrepassLiveMemSlot,
+      prepass_valid_i |-> valid_q[prepass_i.slot] && mem_q[prepass_i.slot] && !prepass_done_q[prepass_i.slot],
+      clk_i, rst_ni)
+  `MVU_ASSERT(MovedLiveMemSlot, moved_valid_i |-> valid_q[moved_slot_i] && mem_q[moved_slot_i],
+              clk_i, rst_ni)
+
+  // Kill
+  `MVU_ASSERT(NoMoveOfFlushedSlot, moved_valid_i |-> !flush_set[moved_slot_i], clk_i, rst_ni)
+  `MVU_ASSERT(FlushOnlyMemSlots, (flush_set & ~(valid_q & mem_q)) == '0, clk_i, rst_ni)
+  `MVU_ASSERT(FlushNothingRetired, (flush_set & retired_q) == '0, clk_i, rst_ni)
+
+  // Outputs known
+  `MVU_ASSERT_KNOWN(DispReadyKnown, disp_ready_o, clk_i, rst_ni)
+  `MVU_ASSERT_KNOWN(UnitDispValidKnown, unit_disp_valid_o, clk_i, rst_ni)
+  `MVU_ASSERT_KNOWN(VrfRequestValidKnown, vrf_rq_valid_o, clk_i, rst_ni)
+  `MVU_ASSERT_KNOWN(CommitPointerKnown, commit_ptr_o, clk_i, rst_ni)
+  `MVU_ASSERT_KNOWN(FlushKnown, flush_o, clk_i, rst_ni)
+
+endmodule
