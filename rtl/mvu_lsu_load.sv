@@ -1,8 +1,9 @@
-// Load side of the data unit. Runs of up to four loads are split into AXI read
-// bursts on free ids, and the beats land in a reorder buffer slot reserved at
-// issue. The buffer drains in order, each beat is rotated onto its register
-// bytes and merged into whole groups, and a group is written once its
-// dst-only permission request on RQ_LDW has come back with the mask bits.
+// Load side of the data unit. Runs of up to four loads are taken into a run
+// ring, mvu_lsu_load_read turns them into AXI read bursts and
+// mvu_lsu_load_merge drains the reorder buffer into whole register groups.
+// Here we keep the load table, ask RQ_LDW for each group's dst-only write
+// permission and write a group once its permission has come back with the
+// mask bits.
 `include "mvu_assert.svh"
 
 module mvu_lsu_load
@@ -75,42 +76,15 @@ module mvu_lsu_load
     output logic               idle_o
 );
 
-  localparam int unsigned NumIds = 1 << AXI_ID_W;
   localparam int unsigned RobIdxW = $clog2(ROB_DEPTH);
-  localparam int unsigned RobCountW = RobIdxW + 1;
   localparam int unsigned RunIdxW = $clog2(RUN_DEPTH);
   localparam int unsigned RunPtrW = RunIdxW + 1;
   localparam int unsigned BeatW = 8;
   localparam int unsigned EntryPtrW = LSU_INSN_W + 1;
   localparam int unsigned GroupW = GROUP_IDX_W;
-  localparam int unsigned DestW = VRF_BYTE_W + 2;
 
   typedef logic [RunIdxW-1:0] run_idx_t;
   typedef logic [LSU_INSN_W-1:0] entry_t;
-
-  // Beat leaving the reorder buffer, or the end of a run without beats
-  typedef struct packed {
-    run_idx_t         run;
-    logic [BeatW-1:0] beat;
-    logic             has_data;
-    logic             run_end;
-  } beat_meta_t;
-
-  typedef struct packed {
-    beat_meta_t         meta;
-    logic [GROUP_W-1:0] data;
-  } beat_item_t;
-
-  // Merged group on its way to the register file
-  typedef struct packed {
-    logic                   write;
-    logic                   done;
-    logic [GroupW-1:0]      group;
-    logic [GROUP_W-1:0]     data;
-    logic [GROUP_BYTES-1:0] bytes;
-    entry_t                 entry;
-    logic [LSU_TAG_W-1:0]   tag;
-  } group_item_t;
 
   function automatic logic [BeatW-1:0] beats_of(input logic [4:0] offset,
                                                 input logic [TXN_BYTES_W-1:0] nbytes);
@@ -119,21 +93,6 @@ module mvu_lsu_load
     return (nbytes == '0) ? '0 : BeatW'(span >> 5);
   endfunction
 
-  function automatic logic [GROUP_BYTES-1:0] lane_range(input logic [5:0] low,
-                                                        input logic [5:0] high);
-    logic [GROUP_BYTES:0] below_high, below_low;
-    below_high = ((GROUP_BYTES + 1)'(1) << high) - 1'b1;
-    below_low  = ((GROUP_BYTES + 1)'(1) << low) - 1'b1;
-    return GROUP_BYTES'(below_high & ~below_low);
-  endfunction
-
-  function automatic logic [GROUP_W-1:0] byte_expand(input logic [GROUP_BYTES-1:0] bytes);
-    logic [GROUP_W-1:0] expanded;
-    for (int index = 0; index < GROUP_BYTES; index++) begin
-      expanded[8*index+:8] = {8{bytes[index]}};
-    end
-    return expanded;
-  endfunction
 
   function automatic logic [GROUP_BYTES-1:0] mask_bytes(input logic [MASK_STEP_W-1:0] mask,
                                                         input vsew_e eew);
@@ -164,26 +123,11 @@ module mvu_lsu_load
   logic [EntryPtrW-1:0] lq_head_q, lq_tail_q;
   logic [LSU_TAG_W-1:0] tag_q;
 
-  // Runs, a ring shared by the issue, permission and drain steps
+  // Runs, a ring shared by the read, merge and permission steps
   mem_txn_t run_q[RUN_DEPTH];
   entry_t run_entry_q[RUN_DEPTH];
   logic [LSU_TAG_W-1:0] run_tag_q[RUN_DEPTH];
-  logic [BeatW-1:0] run_issued_q[RUN_DEPTH];
-  logic [RUN_DEPTH-1:0] run_ar_done_q;
-  logic [RunPtrW-1:0] run_head_q, run_drain_q, run_ar_q, run_perm_q, run_tail_q;
-
-  // Read ids
-  logic [NumIds-1:0] id_busy_q;
-  logic [RobIdxW-1:0] id_base_q[NumIds];
-  logic [BeatW-1:0] id_count_q[NumIds];
-  logic [BeatW-1:0] id_len_q[NumIds];
-  logic [PADDR_W-1:0] id_addr_q[NumIds];
-  entry_t id_entry_q[NumIds];
-
-  // Reorder buffer
-  logic [ROB_DEPTH-1:0] rob_valid_q;
-  logic [RobIdxW-1:0] rob_head_q, rob_tail_q;
-  logic [RobCountW-1:0] rob_used_q;
+  logic [RunPtrW-1:0] run_head_q, run_perm_q, run_tail_q;
 
   logic entry_full;
   entry_t tail_entry, open_entry, head_entry;
@@ -197,10 +141,15 @@ module mvu_lsu_load
   assign run_count  = run_tail_q - run_head_q;
   assign run_full   = run_count == RunPtrW'(RUN_DEPTH);
 
-  function automatic logic entry_live(input logic valid, input logic dead,
-                                      input logic [SLOT_W-1:0] slot, input flush_t flush);
-    return valid && !dead && !(flush.valid && flush.slots[slot]);
-  endfunction
+  // Entries neither dead nor flushed in this cycle
+  logic [LSU_INSNS-1:0] entry_live;
+
+  always_comb begin
+    for (int index = 0; index < LSU_INSNS; index++) begin
+      entry_live[index] = lq_valid_q[index] && !lq_dead_q[index] &&
+          !(flush_i.valid && flush_i.slots[lq_slot_q[index]]);
+    end
+  end
 
   // Intake
   logic   run_push;
@@ -210,362 +159,92 @@ module mvu_lsu_load
   assign run_push = run_valid_i && run_ready_o;
   assign push_entry = run_i.first ? tail_entry : open_entry;
 
-  // Read burst issue
-  run_idx_t ar_idx;
-  // Only some fields of a run are used at each step
-  /* verilator lint_off UNUSEDSIGNAL */
-  mem_txn_t ar_run;
-  /* verilator lint_on UNUSEDSIGNAL */
-  entry_t   ar_entry;
-  logic ar_active, ar_skip, ar_issue;
-  logic ar_started_q;
-  logic [PADDR_W-1:0] ar_next_q, ar_addr;
-  logic [BeatW-1:0] ar_left_q, ar_left, ar_len, to_boundary;
-  logic id_free;
-  logic [AXI_ID_W-1:0] free_id;
-  logic order_ok;
-  logic ar_valid_q;
-  axi_ar_t ar_q;
-  logic [PADDR_W-1:0] ar_run_high;
 
-  assign ar_idx = run_ar_q[RunIdxW-1:0];
-  assign ar_run = run_q[ar_idx];
-  assign ar_entry = run_entry_q[ar_idx];
-  assign ar_active = run_ar_q != run_tail_q;
-  assign ar_skip = ar_run.nbytes == '0 || !entry_live(
-      lq_valid_q[ar_entry], lq_dead_q[ar_entry], lq_slot_q[ar_entry], flush_i
-  );
-  assign ar_addr = ar_started_q ? ar_next_q : {ar_run.addr[PADDR_W-1:5], 5'b0};
-  assign ar_left = ar_started_q ? ar_left_q : beats_of(ar_run.addr[4:0], ar_run.nbytes);
-  assign to_boundary = BeatW'((13'h1000 - 13'(ar_addr[AXI_BOUNDARY_W-1:0])) >> 5);
-  assign ar_run_high = ar_run.addr + PADDR_W'(ar_run.nbytes) - 1'b1;
+  // Read bursts
+  logic [BeatW-1:0] run_issued[RUN_DEPTH];
+  logic [RUN_DEPTH-1:0] run_ar_done;
+  logic rob_write, rob_pop;
+  logic [RobIdxW-1:0] rob_write_index;
+  entry_t rob_write_entry;
+  logic read_idle;
 
-  always_comb begin
-    ar_len = ar_left;
-    if (ar_len > BeatW'(MAX_BEATS)) begin
-      ar_len = BeatW'(MAX_BEATS);
-    end
-    if (ar_len > to_boundary) begin
-      ar_len = to_boundary;
-    end
-  end
-
-  always_comb begin
-    id_free = 1'b0;
-    free_id = '0;
-    for (int id = NumIds - 1; id >= 0; id--) begin
-      if (!id_busy_q[id]) begin
-        id_free = 1'b1;
-        free_id = AXI_ID_W'(id);
-      end
-    end
-  end
-
-  // A load waits for older overlapping stores to get their write responses.
-  // Bursts of a completed store are checked without their age, which is safe
-  // because a younger overlapping store cannot write before this load has all
-  // its data, and by then the load issues no more reads.
-  always_comb begin
-    order_ok = 1'b1;
-    for (int index = 0; index < LSU_INSNS; index++) begin
-      if (lq_older_q[ar_entry][index] && st_busy_i[index] &&
-          ar_run.addr <= st_high_i[index] && st_low_i[index] <= ar_run_high) begin
-        order_ok = 1'b0;
-      end
-    end
-    for (int index = 0; index < AXI_MAX_WRITES; index++) begin
-      if (wb_valid_i[index] && ar_run.addr <= wb_high_i[index] && wb_low_i[index] <= ar_run_high) begin
-        order_ok = 1'b0;
-      end
-    end
-  end
-
-  assign ar_issue = ar_active && !ar_skip && id_free && order_ok &&
-      RobCountW'(ROB_DEPTH) - rob_used_q >= RobCountW'(ar_len) &&
-      (!ar_valid_q || axi_ar_ready_i);
-
-  // Read beats
-  logic [RobIdxW-1:0] r_index;
-  logic r_beat;
-
-  assign axi_r_ready_o = rst_ni;
-  assign r_beat = axi_r_valid_i && axi_r_ready_o;
-  assign r_index = id_base_q[axi_r_i.id] + RobIdxW'(id_count_q[axi_r_i.id]);
-
-  // Drain read of the reorder buffer
-  run_idx_t drain_idx;
-  /* verilator lint_off UNUSEDSIGNAL */
-  mem_txn_t drain_run;
-  /* verilator lint_on UNUSEDSIGNAL */
-  entry_t   drain_entry;
-  logic drain_active, drain_dead, drain_wait;
-  logic [BeatW-1:0] drain_beat_q, drain_total;
-  logic beat_credit, drain_read, drain_event;
-  logic meta_valid_q;
-  beat_meta_t meta_q;
-  logic [GROUP_W-1:0] rob_data;
-  logic [1:0] beat_count;
-  logic beat_pop;
-  logic beat_valid;
-  beat_item_t beat_head;
-
-  assign drain_idx = run_drain_q[RunIdxW-1:0];
-  assign drain_run = run_q[drain_idx];
-  assign drain_entry = run_entry_q[drain_idx];
-  assign drain_active = run_drain_q != run_tail_q;
-  assign drain_dead = !entry_live(
-      lq_valid_q[drain_entry], lq_dead_q[drain_entry], lq_slot_q[drain_entry], flush_i
-  ) || lq_tag_q[drain_entry] != run_tag_q[drain_idx];
-  assign drain_wait = drain_dead && !run_ar_done_q[drain_idx];
-  assign drain_total = drain_dead ? run_issued_q[drain_idx] : beats_of(
-      drain_run.addr[4:0], drain_run.nbytes
-  );
-  assign beat_credit = 2'(beat_count) + 2'(meta_valid_q) - 2'(beat_pop) <= 2'd1;
-  assign drain_event = drain_active && !drain_wait && beat_credit && drain_beat_q == drain_total;
-  assign drain_read = drain_active && !drain_wait && beat_credit && drain_total != '0 &&
-      drain_beat_q < run_issued_q[drain_idx] && rob_valid_q[rob_head_q];
-
-  mvu_ram_1r1w #(
-      .DEPTH(ROB_DEPTH),
-      .WIDTH(GROUP_W)
-  ) u_rob (
-      .clk_i    (clk_i),
-      .rd_en_i  (drain_read),
-      .rd_addr_i(rob_head_q),
-      .rd_data_o(rob_data),
-      .wr_en_i  (r_beat),
-      .wr_addr_i(r_index),
-      .wr_data_i(axi_r_i.data),
-      .wr_mask_i('1)
+  mvu_lsu_load_read #(
+      .ROB_DEPTH(ROB_DEPTH),
+      .RUN_DEPTH(RUN_DEPTH),
+      .MAX_BEATS(MAX_BEATS),
+      .BEAT_W   (BeatW)
+  ) u_read (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .run_i            (run_q),
+      .run_entry_i      (run_entry_q),
+      .run_push_i       (run_push),
+      .run_tail_i       (run_tail_q),
+      .run_issued_o     (run_issued),
+      .run_ar_done_o    (run_ar_done),
+      .entry_live_i     (entry_live),
+      .entry_older_i    (lq_older_q),
+      .st_busy_i        (st_busy_i),
+      .st_low_i         (st_low_i),
+      .st_high_i        (st_high_i),
+      .wb_valid_i       (wb_valid_i),
+      .wb_low_i         (wb_low_i),
+      .wb_high_i        (wb_high_i),
+      .rob_write_o      (rob_write),
+      .rob_write_index_o(rob_write_index),
+      .rob_write_entry_o(rob_write_entry),
+      .rob_pop_i        (rob_pop),
+      .axi_ar_valid_o   (axi_ar_valid_o),
+      .axi_ar_ready_i   (axi_ar_ready_i),
+      .axi_ar_o         (axi_ar_o),
+      .axi_r_valid_i    (axi_r_valid_i),
+      .axi_r_ready_o    (axi_r_ready_o),
+      .axi_r_i          (axi_r_i),
+      .err_valid_o      (err_valid_o),
+      .err_addr_o       (err_addr_o),
+      .idle_o           (read_idle)
   );
 
-  // The beat read in the last cycle goes straight to the merge when nothing
-  // waits ahead of it, and only queues otherwise
-  logic [1:0] beat_fifo_count;
-  logic beat_fifo_ready, beat_fifo_valid, beat_bypass;
-  beat_item_t beat_fifo_head;
+  // Reorder buffer drain and merge
+  logic   run_retire;
+  entry_t run_retire_entry;
+  logic group_valid, group_pop, group_write, group_done;
+  logic [GroupW-1:0] group_index;
+  logic [GROUP_W-1:0] group_data;
+  logic [GROUP_BYTES-1:0] group_bytes;
+  entry_t group_entry;
+  logic [LSU_TAG_W-1:0] group_tag;
 
-  assign beat_bypass = meta_valid_q && !beat_fifo_valid;
-
-  mvu_fifo #(
-      .DEPTH (2),
-      .data_t(beat_item_t)
-  ) u_beat_fifo (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
-      .push_valid_i(meta_valid_q && !(beat_bypass && beat_pop)),
-      .push_ready_o(beat_fifo_ready),
-      .push_data_i ({meta_q, rob_data}),
-      .pop_valid_o (beat_fifo_valid),
-      .pop_ready_i (beat_pop && beat_fifo_valid),
-      .pop_data_o  (beat_fifo_head),
-      .count_o     (beat_fifo_count)
-  );
-
-  assign beat_valid = beat_fifo_valid || meta_valid_q;
-  assign beat_head  = beat_fifo_valid ? beat_fifo_head : {meta_q, rob_data};
-
-  assign beat_count = beat_fifo_count;
-
-  // Realign and merge into groups
-  run_idx_t merge_idx;
-  /* verilator lint_off UNUSEDSIGNAL */
-  mem_txn_t merge_run;
-  /* verilator lint_on UNUSEDSIGNAL */
-  entry_t merge_entry;
-  logic [LSU_TAG_W-1:0] merge_tag;
-  logic merge_live;
-  logic acc_valid_q;
-  logic [GroupW-1:0] acc_group_q;
-  logic [GROUP_W-1:0] acc_data_q;
-  logic [GROUP_BYTES-1:0] acc_bytes_q;
-  logic finish_q;
-  entry_t finish_entry_q;
-  logic [LSU_TAG_W-1:0] finish_tag_q;
-
-  logic [4:0] rotate;
-  logic [DestW-1:0] dest_next;
-  logic [GroupW-1:0] group_low, group_high;
-  logic [  TXN_BYTES_W:0] run_end_offset;
-  logic [TXN_BYTES_W+1:0] beat_remaining;
-  logic [5:0] lane_low, lane_high;
-  logic [GROUP_BYTES-1:0] lanes, lanes_rotated, low_bytes, high_bytes, low_positions;
-  logic [GROUP_W-1:0] data_rotated;
-  logic [2*GROUP_W-1:0] data_twice;
-  logic [2*GROUP_BYTES-1:0] lanes_twice;
-
-  assign merge_idx = beat_head.meta.run;
-  assign merge_run = run_q[merge_idx];
-  assign merge_entry = run_entry_q[merge_idx];
-  assign merge_tag = run_tag_q[merge_idx];
-  assign merge_live = entry_live(
-      lq_valid_q[merge_entry], lq_dead_q[merge_entry], lq_slot_q[merge_entry], flush_i
-  ) && lq_tag_q[merge_entry] == merge_tag;
-
-  always_comb begin
-    rotate = merge_run.vrf_byte[4:0] - merge_run.addr[4:0];
-    dest_next = DestW'(merge_run.vrf_byte) + (DestW'(beat_head.meta.beat) << 5) + DestW'(32) -
-        DestW'(merge_run.addr[4:0]);
-    group_high = GroupW'(dest_next >> 5);
-    group_low = group_high - 1'b1;
-    run_end_offset = (TXN_BYTES_W + 1)'(merge_run.addr[4:0]) + (TXN_BYTES_W + 1)'(merge_run.nbytes);
-    beat_remaining = (TXN_BYTES_W + 2)'(run_end_offset) -
-        ((TXN_BYTES_W + 2)'(beat_head.meta.beat) << 5);
-    lane_low = (beat_head.meta.beat == '0) ? {1'b0, merge_run.addr[4:0]} : 6'd0;
-    lane_high = (beat_remaining >= (TXN_BYTES_W + 2)'(GROUP_BYTES)) ? 6'(GROUP_BYTES) :
-        6'(beat_remaining);
-    lanes = lane_range(lane_low, lane_high);
-    data_twice = {beat_head.data, beat_head.data};
-    lanes_twice = {lanes, lanes};
-    data_rotated = GROUP_W'(data_twice >> (GROUP_W - 8 * int'(rotate)));
-    lanes_rotated = GROUP_BYTES'(lanes_twice >> (GROUP_BYTES - int'(rotate)));
-    low_positions = ~((GROUP_BYTES'(1) << rotate) - 1'b1);
-    low_bytes = lanes_rotated & low_positions;
-    high_bytes = lanes_rotated & ~low_positions;
-  end
-
-  // Merge decisions. A beat may close the group held (its lower part lands in
-  // a later group) or close the group its lower part completes (its upper
-  // part starts the next one); when both happen the beat waits a cycle.
-  logic group_ready;
-  logic emit;
-  group_item_t emit_item;
-  logic acc_next_valid;
-  logic [GroupW-1:0] acc_next_group;
-  logic [GROUP_W-1:0] acc_next_data;
-  logic [GROUP_BYTES-1:0] acc_next_bytes;
-  logic finish_next;
-
-  always_comb begin
-    logic step_valid;
-    logic [GroupW-1:0] step_group;
-    logic [GROUP_W-1:0] step_data;
-    logic [GROUP_BYTES-1:0] step_bytes;
-    logic close_held, close_low, closing;
-
-    beat_pop = 1'b0;
-    emit = 1'b0;
-    emit_item = '0;
-    emit_item.entry = merge_entry;
-    emit_item.tag = merge_tag;
-    acc_next_valid = acc_valid_q;
-    acc_next_group = acc_group_q;
-    acc_next_data = acc_data_q;
-    acc_next_bytes = acc_bytes_q;
-    finish_next = finish_q;
-    step_valid = acc_valid_q;
-    step_group = acc_group_q;
-    step_data = acc_data_q;
-    step_bytes = acc_bytes_q;
-    close_held = beat_head.meta.has_data && |low_bytes && acc_valid_q && acc_group_q != group_low;
-    close_low = beat_head.meta.has_data && |high_bytes && (|low_bytes || acc_valid_q) &&
-        (|low_bytes ? group_low : acc_group_q) != group_high;
-    closing = beat_head.meta.run_end && merge_run.last;
-
-    if (finish_q) begin
-      // Second write of a closing beat
-      emit_item.entry = finish_entry_q;
-      emit_item.tag   = finish_tag_q;
-      emit_item.write = acc_valid_q;
-      emit_item.done  = 1'b1;
-      emit_item.group = acc_group_q;
-      emit_item.data  = acc_data_q;
-      emit_item.bytes = acc_bytes_q;
-      if (group_ready) begin
-        emit = 1'b1;
-        finish_next = 1'b0;
-        acc_next_valid = 1'b0;
-      end
-    end else if (beat_valid && !merge_live) begin
-      beat_pop = 1'b1;
-      acc_next_valid = 1'b0;
-    end else if (beat_valid && group_ready) begin
-      if (close_held && close_low) begin
-        emit = 1'b1;
-        emit_item.write = 1'b1;
-        emit_item.group = acc_group_q;
-        emit_item.data = acc_data_q;
-        emit_item.bytes = acc_bytes_q;
-        acc_next_valid = 1'b0;
-      end else begin
-        beat_pop = 1'b1;
-        if (close_held) begin
-          emit = 1'b1;
-          emit_item.write = 1'b1;
-          emit_item.group = acc_group_q;
-          emit_item.data = acc_data_q;
-          emit_item.bytes = acc_bytes_q;
-          step_valid = 1'b0;
-        end
-        if (beat_head.meta.has_data && |low_bytes) begin
-          step_data = step_valid ? step_data : data_rotated;
-          step_bytes = step_valid ? step_bytes : '0;
-          step_data = (step_data & ~byte_expand(low_bytes)) |
-              (data_rotated & byte_expand(low_bytes));
-          step_bytes = step_bytes | low_bytes;
-          step_group = group_low;
-          step_valid = 1'b1;
-        end
-        if (close_low) begin
-          emit = 1'b1;
-          emit_item.write = 1'b1;
-          emit_item.group = step_group;
-          emit_item.data = step_data;
-          emit_item.bytes = step_bytes;
-          step_valid = 1'b0;
-        end
-        if (beat_head.meta.has_data && |high_bytes) begin
-          step_data = step_valid ? step_data : data_rotated;
-          step_bytes = step_valid ? step_bytes : '0;
-          step_data = (step_data & ~byte_expand(high_bytes)) |
-              (data_rotated & byte_expand(high_bytes));
-          step_bytes = step_bytes | high_bytes;
-          step_group = group_high;
-          step_valid = 1'b1;
-        end
-        // A group with every byte in place leaves at once
-        if (!emit && step_valid && (closing || step_bytes == '1)) begin
-          emit = 1'b1;
-          emit_item.write = 1'b1;
-          emit_item.done = closing;
-          emit_item.group = step_group;
-          emit_item.data = step_data;
-          emit_item.bytes = step_bytes;
-          step_valid = 1'b0;
-        end else if (closing && !emit) begin
-          emit = 1'b1;
-          emit_item.done = 1'b1;
-        end else if (closing) begin
-          finish_next = 1'b1;
-        end
-        acc_next_valid = step_valid;
-        acc_next_group = step_group;
-        acc_next_data  = step_data;
-        acc_next_bytes = step_bytes;
-      end
-    end
-  end
-
-  logic group_valid;
-  logic group_pop;
-  logic [1:0] group_count;
-  group_item_t group_head;
-
-  mvu_fifo #(
-      .DEPTH (2),
-      .data_t(group_item_t)
-  ) u_group_fifo (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
-      .push_valid_i(emit),
-      .push_ready_o(group_ready),
-      .push_data_i (emit_item),
-      .pop_valid_o (group_valid),
-      .pop_ready_i (group_pop),
-      .pop_data_o  (group_head),
-      .count_o     (group_count)
+  mvu_lsu_load_merge #(
+      .ROB_DEPTH(ROB_DEPTH),
+      .RUN_DEPTH(RUN_DEPTH),
+      .BEAT_W   (BeatW)
+  ) u_merge (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .run_i             (run_q),
+      .run_entry_i       (run_entry_q),
+      .run_tag_i         (run_tag_q),
+      .run_issued_i      (run_issued),
+      .run_ar_done_i     (run_ar_done),
+      .run_tail_i        (run_tail_q),
+      .entry_live_i      (entry_live),
+      .entry_tag_i       (lq_tag_q),
+      .rob_write_i       (rob_write),
+      .rob_write_index_i (rob_write_index),
+      .rob_write_data_i  (axi_r_i.data),
+      .rob_pop_o         (rob_pop),
+      .run_retire_o      (run_retire),
+      .run_retire_entry_o(run_retire_entry),
+      .group_valid_o     (group_valid),
+      .group_pop_i       (group_pop),
+      .group_write_o     (group_write),
+      .group_done_o      (group_done),
+      .group_index_o     (group_index),
+      .group_data_o      (group_data),
+      .group_bytes_o     (group_bytes),
+      .group_entry_o     (group_entry),
+      .group_tag_o       (group_tag)
   );
 
   // Permission requests, one per group in write order
@@ -590,9 +269,7 @@ module mvu_lsu_load
   assign perm_run = run_q[perm_idx];
   assign perm_entry = run_entry_q[perm_idx];
   assign perm_active = run_perm_q != run_tail_q;
-  assign perm_skip = perm_run.nbytes == '0 || !entry_live(
-      lq_valid_q[perm_entry], lq_dead_q[perm_entry], lq_slot_q[perm_entry], flush_i
-  );
+  assign perm_skip = perm_run.nbytes == '0 || !entry_live[perm_entry];
   assign perm_last_byte = perm_run.vrf_byte + VRF_BYTE_W'(perm_run.nbytes) - 1'b1;
   assign perm_first_group = GroupW'(perm_run.vrf_byte >> 5);
   assign perm_group = perm_started_q ? perm_group_q : perm_first_group;
@@ -610,21 +287,17 @@ module mvu_lsu_load
   entry_t wr_entry_q;
   logic cpl_pend_q;
   entry_t cpl_entry_q;
-  entry_t group_entry;
 
-  assign group_entry = group_head.entry;
-  assign write_live = entry_live(
-      lq_valid_q[group_entry], lq_dead_q[group_entry], lq_slot_q[group_entry], flush_i
-  ) && lq_tag_q[group_entry] == group_head.tag;
-  assign write_stale_opnd = group_valid && write_live && group_head.write && lw_opnd_valid_i &&
-      lw_opnd_i.ctx[CTX_W-1-:LSU_TAG_W] != group_head.tag;
-  assign write_needs_move = group_head.write && !lq_moved_q[group_entry];
+  assign write_live = entry_live[group_entry] && lq_tag_q[group_entry] == group_tag;
+  assign write_stale_opnd = group_valid && write_live && group_write && lw_opnd_valid_i &&
+      lw_opnd_i.ctx[CTX_W-1-:LSU_TAG_W] != group_tag;
+  assign write_needs_move = group_write && !lq_moved_q[group_entry];
 
   always_comb begin
     write_go   = 1'b0;
     move_req_o = 1'b0;
-    if (group_valid && write_live && !(group_head.done && cpl_pend_q)) begin
-      if (group_head.write) begin
+    if (group_valid && write_live && !(group_done && cpl_pend_q)) begin
+      if (group_write) begin
         if (lw_opnd_valid_i && !write_stale_opnd && (!wr_valid_q || wr_ready_i)) begin
           move_req_o = write_needs_move;
           write_go   = !write_needs_move || move_grant_i;
@@ -636,16 +309,14 @@ module mvu_lsu_load
   end
 
   assign group_pop = group_valid && (!write_live || write_go);
-  assign lw_opnd_ready_o = rst_ni && (write_stale_opnd || (write_go && group_head.write));
+  assign lw_opnd_ready_o = rst_ni && (write_stale_opnd || (write_go && group_write));
   assign move_slot_o = lq_slot_q[group_entry];
 
   // Completion once the last group write is taken. A load that wrote nothing
   // can still be flushed while its completion waits, and then it never completes.
   logic cpl_live;
 
-  assign cpl_live = entry_live(
-      lq_valid_q[cpl_entry_q], lq_dead_q[cpl_entry_q], lq_slot_q[cpl_entry_q], flush_i
-  );
+  assign cpl_live = entry_live[cpl_entry_q];
   assign cpl_req_o = cpl_pend_q && cpl_live &&
       !(wr_valid_q && !wr_ready_i && wr_entry_q == cpl_entry_q);
   assign cpl_slot_o = lq_slot_q[cpl_entry_q];
@@ -722,14 +393,14 @@ module mvu_lsu_load
       for (int index = 0; index < LSU_INSNS; index++) begin
         lq_runs_q[index] <= lq_runs_q[index] +
             RunPtrW'(run_push && push_entry == entry_t'(index)) -
-            RunPtrW'(beat_pop && beat_head.meta.run_end && merge_entry == entry_t'(index));
+            RunPtrW'(run_retire && run_retire_entry == entry_t'(index));
       end
 
-      if (r_beat) begin
-        lq_received_q[id_entry_q[axi_r_i.id]] <= lq_received_q[id_entry_q[axi_r_i.id]] + 1'b1;
+      if (rob_write) begin
+        lq_received_q[rob_write_entry] <= lq_received_q[rob_write_entry] + 1'b1;
       end
 
-      if (write_go && group_head.write && write_needs_move) begin
+      if (write_go && group_write && write_needs_move) begin
         lq_moved_q[group_entry] <= 1'b1;
       end
 
@@ -744,27 +415,16 @@ module mvu_lsu_load
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       run_head_q <= '0;
-      run_drain_q <= '0;
-      run_ar_q <= '0;
       run_perm_q <= '0;
       run_tail_q <= '0;
-      run_ar_done_q <= '0;
     end else begin
       if (run_push) begin
-        run_ar_done_q[run_tail_q[RunIdxW-1:0]] <= 1'b0;
         run_tail_q <= run_tail_q + 1'b1;
-      end
-      if (ar_active && (ar_skip || (ar_issue && ar_len == ar_left))) begin
-        run_ar_done_q[ar_idx] <= 1'b1;
-        run_ar_q <= run_ar_q + 1'b1;
       end
       if (perm_run_done) begin
         run_perm_q <= run_perm_q + 1'b1;
       end
-      if (drain_event || (drain_read && drain_beat_q == drain_total - 1'b1)) begin
-        run_drain_q <= run_drain_q + 1'b1;
-      end
-      if (beat_pop && beat_head.meta.run_end) begin
+      if (run_retire) begin
         run_head_q <= run_head_q + 1'b1;
       end
     end
@@ -775,101 +435,12 @@ module mvu_lsu_load
       run_q[run_tail_q[RunIdxW-1:0]] <= run_i;
       run_entry_q[run_tail_q[RunIdxW-1:0]] <= push_entry;
       run_tag_q[run_tail_q[RunIdxW-1:0]] <= run_i.first ? tag_q : lq_tag_q[open_entry];
-      run_issued_q[run_tail_q[RunIdxW-1:0]] <= '0;
-    end
-    if (ar_issue) begin
-      run_issued_q[ar_idx] <= run_issued_q[ar_idx] + ar_len;
     end
   end
 
-  // Read issue, ids and reorder buffer
+  // Permission requests, writes and completion
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ar_valid_q <= 1'b0;
-      ar_q <= '0;
-      ar_started_q <= 1'b0;
-      ar_next_q <= '0;
-      ar_left_q <= '0;
-      id_busy_q <= '0;
-      rob_valid_q <= '0;
-      rob_head_q <= '0;
-      rob_tail_q <= '0;
-      rob_used_q <= '0;
-      drain_beat_q <= '0;
-      meta_valid_q <= 1'b0;
-      meta_q <= '0;
-    end else begin
-      if (ar_issue) begin
-        ar_valid_q <= 1'b1;
-        ar_q.id <= free_id;
-        ar_q.addr <= ar_addr;
-        ar_q.len <= AXI_LEN_W'(ar_len - 1'b1);
-        ar_q.size <= 3'd5;
-        ar_q.burst <= AXI_BURST_INCR;
-        ar_started_q <= ar_len != ar_left;
-        ar_next_q <= ar_addr + (PADDR_W'(ar_len) << 5);
-        ar_left_q <= ar_left - ar_len;
-        rob_tail_q <= rob_tail_q + RobIdxW'(ar_len);
-      end else begin
-        if (axi_ar_ready_i) begin
-          ar_valid_q <= 1'b0;
-        end
-        if (ar_active && ar_skip) begin
-          ar_started_q <= 1'b0;
-        end
-      end
-
-      if (ar_issue) begin
-        id_busy_q[free_id] <= 1'b1;
-      end
-      if (r_beat && axi_r_i.last) begin
-        id_busy_q[axi_r_i.id] <= 1'b0;
-      end
-
-      if (r_beat) begin
-        rob_valid_q[r_index] <= 1'b1;
-      end
-      if (drain_read) begin
-        rob_valid_q[rob_head_q] <= 1'b0;
-        rob_head_q <= rob_head_q + 1'b1;
-      end
-      rob_used_q <= rob_used_q + (ar_issue ? RobCountW'(ar_len) : '0) - RobCountW'(drain_read);
-
-      meta_valid_q <= drain_read || drain_event;
-      meta_q.run <= drain_idx;
-      meta_q.beat <= drain_beat_q;
-      meta_q.has_data <= drain_read;
-      meta_q.run_end <= drain_event || drain_beat_q == drain_total - 1'b1;
-      if (drain_event || (drain_read && drain_beat_q == drain_total - 1'b1)) begin
-        drain_beat_q <= '0;
-      end else if (drain_read) begin
-        drain_beat_q <= drain_beat_q + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (ar_issue) begin
-      id_base_q[free_id]  <= rob_tail_q;
-      id_count_q[free_id] <= '0;
-      id_len_q[free_id]   <= ar_len;
-      id_addr_q[free_id]  <= ar_addr;
-      id_entry_q[free_id] <= ar_entry;
-    end
-    if (r_beat) begin
-      id_count_q[axi_r_i.id] <= id_count_q[axi_r_i.id] + 1'b1;
-    end
-  end
-
-  // Merge state, permission requests and writes
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      acc_valid_q <= 1'b0;
-      acc_group_q <= '0;
-      acc_bytes_q <= '0;
-      finish_q <= 1'b0;
-      finish_entry_q <= '0;
-      finish_tag_q <= '0;
       perm_started_q <= 1'b0;
       perm_group_q <= '0;
       perm_last_valid_q <= 1'b0;
@@ -883,15 +454,6 @@ module mvu_lsu_load
       cpl_pend_q <= 1'b0;
       cpl_entry_q <= '0;
     end else begin
-      acc_valid_q <= acc_next_valid;
-      acc_group_q <= acc_next_group;
-      acc_bytes_q <= acc_next_bytes;
-      finish_q <= finish_next;
-      if (!finish_q && finish_next) begin
-        finish_entry_q <= merge_entry;
-        finish_tag_q   <= merge_tag;
-      end
-
       if (perm_issue) begin
         lw_rq_valid_q <= 1'b1;
         lw_rq_q <= '0;
@@ -916,15 +478,15 @@ module mvu_lsu_load
         perm_group_q   <= perm_group + 1'b1;
       end
 
-      if (write_go && group_head.write) begin
+      if (write_go && group_write) begin
         wr_valid_q <= 1'b1;
         wr_q.slot <= lq_slot_q[group_entry];
-        wr_q.group <= group_head.group;
+        wr_q.group <= group_index;
         wr_q.kind <= WR_FULL;
         wr_q.half <= 1'b0;
         wr_q.bit_offset <= '0;
-        wr_q.data <= group_head.data;
-        wr_q.be <= group_head.bytes & (lq_masked_q[group_entry] ? mask_bytes(
+        wr_q.data <= group_data;
+        wr_q.be <= group_bytes & (lq_masked_q[group_entry] ? mask_bytes(
             lw_opnd_i.mask, lq_eew_q[group_entry]
         ) : '1);
         wr_q.last <= 1'b1;
@@ -933,7 +495,7 @@ module mvu_lsu_load
         wr_valid_q <= 1'b0;
       end
 
-      if (write_go && group_head.done) begin
+      if (write_go && group_done) begin
         cpl_pend_q  <= 1'b1;
         cpl_entry_q <= group_entry;
       end else if (entry_free_live || (cpl_pend_q && !cpl_live)) begin
@@ -942,21 +504,11 @@ module mvu_lsu_load
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    acc_data_q <= acc_next_data;
-  end
-
   assign lw_rq_flushed = flush_i.valid && flush_i.slots[lw_rq_q.slot];
   assign lw_rq_valid_o = lw_rq_valid_q;
   assign lw_rq_o = lw_rq_q;
   assign wr_valid_o = wr_valid_q;
   assign wr_o = wr_q;
-  assign axi_ar_valid_o = ar_valid_q;
-  assign axi_ar_o = ar_q;
-
-  // Bus errors on read data
-  assign err_valid_o = r_beat && axi_r_i.resp[1];
-  assign err_addr_o = id_addr_q[axi_r_i.id];
 
   // Ordering view for the store side
   always_comb begin
@@ -969,28 +521,18 @@ module mvu_lsu_load
     end
   end
 
-  assign idle_o = lq_valid_q == '0 && id_busy_q == '0 && !ar_valid_q && run_count == '0 &&
-      !wr_valid_q && !cpl_pend_q && !lw_rq_valid_q;
+  assign idle_o = lq_valid_q == '0 && read_idle && run_count == '0 && !wr_valid_q && !cpl_pend_q &&
+      !lw_rq_valid_q;
 
-  `MVU_ASSERT_STABLE(ArStable, axi_ar_valid_o, axi_ar_ready_i, axi_ar_o, clk_i, rst_ni)
   `MVU_ASSERT_STABLE(WrStable, wr_valid_o, wr_ready_i, wr_o, clk_i, rst_ni)
   `MVU_ASSERT(LwReqStable,
               lw_rq_valid_o && !lw_rq_ready_i && !lw_rq_flushed |=> lw_rq_valid_o && $stable
               (lw_rq_o), clk_i, rst_ni)
-  `MVU_ASSERT(ReadIdBusy, axi_r_valid_i |-> id_busy_q[axi_r_i.id], clk_i, rst_ni)
-  `MVU_ASSERT(ReadLastMatchesLen,
-              r_beat |-> axi_r_i.last == (id_count_q[axi_r_i.id] + 1'b1 == id_len_q[axi_r_i.id]),
-              clk_i, rst_ni)
-  `MVU_ASSERT(BeatQueueRoom, meta_valid_q |-> beat_fifo_ready, clk_i, rst_ni)
-  `MVU_ASSERT(GroupQueueCount, group_count <= 2'd2, clk_i, rst_ni)
-  `MVU_ASSERT(RobNoOverflow, rob_used_q <= RobCountW'(ROB_DEPTH), clk_i, rst_ni)
-  `MVU_ASSERT(RobSlotFree, r_beat |-> !rob_valid_q[r_index], clk_i, rst_ni)
   `MVU_ASSERT(OpenRunHasEntry,
               run_push && !run_i.first |-> lq_valid_q[open_entry] && !lq_closed_q[open_entry],
               clk_i, rst_ni)
   `MVU_ASSERT(PermissionMatchesGroup,
-              write_go && group_head.write |-> lw_opnd_i.ctx[GroupW-1:0] == group_head.group,
-              clk_i, rst_ni)
+              write_go && group_write |-> lw_opnd_i.ctx[GroupW-1:0] == group_index, clk_i, rst_ni)
   logic [LSU_INSNS-1:0] flushed_entries;
 
   always_comb begin

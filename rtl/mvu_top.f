@@ -21,7 +21,11 @@ rtl/mvu_vrf_lane.sv
 rtl/mvu_vrf.sv
 rtl/mvu_ialu_lane.sv
 rtl/mvu_ialu.sv
+rtl/mvu_lsu_addr_walk.sv
+rtl/mvu_lsu_addr_send.sv
 rtl/mvu_lsu_addr.sv
+rtl/mvu_lsu_load_read.sv
+rtl/mvu_lsu_load_merge.sv
 rtl/mvu_lsu_load.sv
 rtl/mvu_lsu_store.sv
 rtl/mvu_lsu_data.sv

@@ -1,0 +1,155 @@
+// Data-phase engine of the address unit. We take translation buffer runs
+// from the head in order once they have resolved, drop those of dead or
+// flushed instructions and turn the rest into physical byte runs for
+// mvu_lsu_data. The head may be the run resolving in this cycle, in which case
+// its translation is taken straight from the TLB response.
+`include "mvu_assert.svh"
+
+module mvu_lsu_addr_send
+  import mvu_pkg::*;
+#(
+    parameter  int unsigned TB_DEPTH = 8,
+    localparam int unsigned TbPtrW   = $clog2(TB_DEPTH) + 1
+) (
+    input logic   clk_i,
+    input logic   rst_ni,
+    input flush_t flush_i,
+
+    // Instruction table and translation buffer
+    // Only some fields are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  lsu_insn_t                 insn_i     [NUM_SLOTS],
+    input  tb_entry_t                 tb_i       [ TB_DEPTH],
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic      [NUM_SLOTS-1:0] insn_dead_i,
+    input  logic      [NUM_SLOTS-1:0] insn_sent_i,
+    output logic      [   TbPtrW-1:0] tb_head_o,
+
+    // Resolution of this cycle
+    input logic        [TbPtrW-1:0] tb_res_i,
+    input logic                     res_go_i,
+    input tb_outcome_e              res_outcome_i,
+    input logic                     res_rsp_now_i,
+    // Only the translation is used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input tlb_rsp_t                 tlb_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Head run leaving the buffer
+    output logic              send_o,
+    output logic [SLOT_W-1:0] send_insn_o,
+    output logic              send_last_o,
+
+    // Physical runs to the data unit
+    output logic     txn_valid_o,
+    input  logic     txn_ready_i,
+    output mem_txn_t txn_o
+);
+
+  localparam int unsigned TbIdxW = $clog2(TB_DEPTH);
+
+  typedef logic [TbIdxW-1:0] tb_idx_t;
+
+  function automatic logic slot_flushed(input flush_t flush, input logic [SLOT_W-1:0] slot);
+    return flush.valid && flush.slots[slot];
+  endfunction
+
+  function automatic logic [XLEN-1:0] scale(input logic [VL_W-1:0] count, input vsew_e eew);
+    return XLEN'(count) << eew;
+  endfunction
+
+  logic [TbPtrW-1:0] tb_head_q;
+  logic txn_valid_q;
+  mem_txn_t txn_q;
+
+  // Head run
+  tb_idx_t head_tb_idx;
+  // Only some fields are used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  tb_entry_t head_entry;
+  lsu_insn_t head_insn;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic data_go, data_drop, data_send, head_resolving;
+  tb_outcome_e head_outcome;
+  logic [PPN_W-1:0] head_ppn;
+  logic head_huge;
+  mem_txn_t txn_new;
+
+  // The head run may be the one resolving in this cycle, with its translation
+  // still on the response port
+  assign head_tb_idx = tb_head_q[TbIdxW-1:0];
+  assign head_entry = tb_i[head_tb_idx];
+  assign head_insn = insn_i[head_entry.insn];
+  assign head_resolving = tb_head_q == tb_res_i;
+  assign head_outcome = head_resolving ? res_outcome_i : head_entry.outcome;
+  assign head_ppn = head_resolving && res_rsp_now_i ? tlb_rsp_i.ppn : head_entry.ppn;
+  assign head_huge = head_resolving && res_rsp_now_i ? tlb_rsp_i.huge : head_entry.huge_page;
+  assign data_go = !head_resolving || res_go_i;
+  assign data_drop = data_go && (head_outcome == TB_DROP ||
+      insn_dead_i[head_entry.insn] || slot_flushed(
+      flush_i, head_insn.slot
+  ));
+  assign data_send = data_go && !data_drop && (!txn_valid_q || txn_ready_i);
+
+  always_comb begin
+    logic [PADDR_W-1:0] phys;
+    if (head_huge) begin
+      phys = {head_ppn[PPN_W-1:HUGE_OFFSET_W-PAGE_OFFSET_W], head_entry.vaddr[HUGE_OFFSET_W-1:0]};
+    end else begin
+      phys = {head_ppn, head_entry.vaddr[PAGE_OFFSET_W-1:0]};
+    end
+    txn_new = '0;
+    txn_new.slot = head_insn.slot;
+    txn_new.store = head_insn.store;
+    txn_new.masked = head_insn.masked;
+    txn_new.eew = head_insn.eew;
+    txn_new.vreg = head_insn.vreg;
+    txn_new.first = !insn_sent_i[head_entry.insn];
+    if (head_outcome == TB_MOVE) begin
+      txn_new.addr = phys;
+      txn_new.nbytes =
+          TXN_BYTES_W'(scale(head_entry.end_elem - head_entry.first_elem, head_insn.eew));
+      txn_new.vrf_byte = VRF_BYTE_W'({head_insn.vreg, 6'b0}) +
+          VRF_BYTE_W'(scale(head_entry.first_elem, head_insn.eew));
+      txn_new.last = head_entry.last;
+    end else begin
+      txn_new.last = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tb_head_q <= '0;
+    end else if (data_drop || data_send) begin
+      tb_head_q <= tb_head_q + 1'b1;
+    end
+  end
+
+  // Run to the data unit
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      txn_valid_q <= 1'b0;
+      txn_q <= '0;
+    end else if (data_send) begin
+      txn_valid_q <= 1'b1;
+      txn_q <= txn_new;
+    end else if (txn_ready_i) begin
+      txn_valid_q <= 1'b0;
+    end
+  end
+
+  assign tb_head_o = tb_head_q;
+  assign send_o = data_send;
+  assign send_insn_o = head_entry.insn;
+  assign send_last_o = txn_new.last;
+  assign txn_valid_o = txn_valid_q;
+  assign txn_o = txn_q;
+
+  `MVU_ASSERT_STABLE(TxnStable, txn_valid_o, txn_ready_i, txn_o, clk_i, rst_ni)
+  `MVU_ASSERT(DeadNeverSends, txn_valid_o && !$past(txn_valid_o) |-> !$past
+                              (slot_flushed(flush_i, txn_o.slot)), clk_i, rst_ni)
+  `MVU_ASSERT(HeadNotPastResolve, data_send || data_drop |-> tb_head_q != tb_res_i || res_go_i,
+              clk_i, rst_ni)
+  `MVU_ASSERT(SendResolvedRun, send_o |-> head_outcome inside {TB_MOVE, TB_END}, clk_i, rst_ni)
+
+endmodule

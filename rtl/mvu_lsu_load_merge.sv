@@ -1,0 +1,457 @@
+// Reorder buffer and merge of the load side. Read beats land in the buffer
+// slot their burst reserved, and we drain it in run order, one beat a cycle.
+// Each beat is rotated onto its register bytes and merged into whole groups,
+// which queue for the permission check and the register file write.
+`include "mvu_assert.svh"
+
+module mvu_lsu_load_merge
+  import mvu_pkg::*;
+#(
+    parameter int unsigned ROB_DEPTH = 64,
+    parameter int unsigned RUN_DEPTH = 8,
+    parameter int unsigned BEAT_W = 8,
+    localparam int unsigned RobIdxW = $clog2(ROB_DEPTH),
+    localparam int unsigned RunPtrW = $clog2(RUN_DEPTH) + 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Run ring and load table
+    // Only some fields of a run are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input mem_txn_t                  run_i        [RUN_DEPTH],
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic     [LSU_INSN_W-1:0] run_entry_i  [RUN_DEPTH],
+    input logic     [ LSU_TAG_W-1:0] run_tag_i    [RUN_DEPTH],
+    input logic     [    BEAT_W-1:0] run_issued_i [RUN_DEPTH],
+    input logic     [ RUN_DEPTH-1:0] run_ar_done_i,
+    input logic     [   RunPtrW-1:0] run_tail_i,
+    input logic     [ LSU_INSNS-1:0] entry_live_i,
+    input logic     [ LSU_TAG_W-1:0] entry_tag_i  [LSU_INSNS],
+
+    // Reorder buffer
+    input  logic               rob_write_i,
+    input  logic [RobIdxW-1:0] rob_write_index_i,
+    input  logic [GROUP_W-1:0] rob_write_data_i,
+    output logic               rob_pop_o,
+
+    // Last beat of a run taken by the merge
+    output logic                  run_retire_o,
+    output logic [LSU_INSN_W-1:0] run_retire_entry_o,
+
+    // Merged groups
+    output logic                   group_valid_o,
+    input  logic                   group_pop_i,
+    output logic                   group_write_o,
+    output logic                   group_done_o,
+    output logic [GROUP_IDX_W-1:0] group_index_o,
+    output logic [    GROUP_W-1:0] group_data_o,
+    output logic [GROUP_BYTES-1:0] group_bytes_o,
+    output logic [ LSU_INSN_W-1:0] group_entry_o,
+    output logic [  LSU_TAG_W-1:0] group_tag_o
+);
+
+  localparam int unsigned RunIdxW = $clog2(RUN_DEPTH);
+  localparam int unsigned GroupW = GROUP_IDX_W;
+  localparam int unsigned DestW = VRF_BYTE_W + 2;
+
+  typedef logic [RunIdxW-1:0] run_idx_t;
+  typedef logic [LSU_INSN_W-1:0] entry_t;
+
+  // Beat leaving the reorder buffer, or the end of a run without beats
+  typedef struct packed {
+    run_idx_t          run;
+    logic [BEAT_W-1:0] beat;
+    logic              has_data;
+    logic              run_end;
+  } beat_meta_t;
+
+  typedef struct packed {
+    beat_meta_t         meta;
+    logic [GROUP_W-1:0] data;
+  } beat_item_t;
+
+  typedef struct packed {
+    logic                   write;
+    logic                   done;
+    logic [GroupW-1:0]      group;
+    logic [GROUP_W-1:0]     data;
+    logic [GROUP_BYTES-1:0] bytes;
+    entry_t                 entry;
+    logic [LSU_TAG_W-1:0]   tag;
+  } group_item_t;
+
+  function automatic logic [BEAT_W-1:0] beats_of(input logic [4:0] offset,
+                                                 input logic [TXN_BYTES_W-1:0] nbytes);
+    logic [TXN_BYTES_W+1:0] span;
+    span = (TXN_BYTES_W + 2)'(offset) + (TXN_BYTES_W + 2)'(nbytes) + 'd31;
+    return (nbytes == '0) ? '0 : BEAT_W'(span >> 5);
+  endfunction
+
+  function automatic logic [GROUP_BYTES-1:0] lane_range(input logic [5:0] low,
+                                                        input logic [5:0] high);
+    logic [GROUP_BYTES:0] below_high, below_low;
+    below_high = ((GROUP_BYTES + 1)'(1) << high) - 1'b1;
+    below_low  = ((GROUP_BYTES + 1)'(1) << low) - 1'b1;
+    return GROUP_BYTES'(below_high & ~below_low);
+  endfunction
+
+  function automatic logic [GROUP_W-1:0] byte_expand(input logic [GROUP_BYTES-1:0] bytes);
+    logic [GROUP_W-1:0] expanded;
+    for (int index = 0; index < GROUP_BYTES; index++) begin
+      expanded[8*index+:8] = {8{bytes[index]}};
+    end
+    return expanded;
+  endfunction
+
+  // Reorder buffer state
+  logic [ROB_DEPTH-1:0] rob_valid_q;
+  logic [RobIdxW-1:0] rob_head_q;
+  logic [RunPtrW-1:0] run_drain_q;
+
+  // Drain read of the reorder buffer
+  run_idx_t drain_idx;
+  // Only some fields of a run are used at each step
+  /* verilator lint_off UNUSEDSIGNAL */
+  mem_txn_t drain_run;
+  /* verilator lint_on UNUSEDSIGNAL */
+  entry_t drain_entry;
+  logic drain_active, drain_dead, drain_wait;
+  logic [BEAT_W-1:0] drain_beat_q, drain_total;
+  logic beat_credit, drain_read, drain_event, drain_run_end;
+  logic meta_valid_q;
+  beat_meta_t meta_q;
+  logic [GROUP_W-1:0] rob_data;
+  logic [1:0] beat_count;
+  logic beat_pop;
+  logic beat_valid;
+  beat_item_t beat_head;
+
+  assign drain_idx = run_drain_q[RunIdxW-1:0];
+  assign drain_run = run_i[drain_idx];
+  assign drain_entry = run_entry_i[drain_idx];
+  assign drain_active = run_drain_q != run_tail_i;
+  assign drain_dead = !entry_live_i[drain_entry] || entry_tag_i[drain_entry] != run_tag_i[drain_idx];
+  assign drain_wait = drain_dead && !run_ar_done_i[drain_idx];
+  assign drain_total = drain_dead ? run_issued_i[drain_idx] : beats_of(
+      drain_run.addr[4:0], drain_run.nbytes
+  );
+  assign beat_credit = 2'(beat_count) + 2'(meta_valid_q) - 2'(beat_pop) <= 2'd1;
+  assign drain_event = drain_active && !drain_wait && beat_credit && drain_beat_q == drain_total;
+  assign drain_read = drain_active && !drain_wait && beat_credit && drain_total != '0 &&
+      drain_beat_q < run_issued_i[drain_idx] && rob_valid_q[rob_head_q];
+  assign drain_run_end = drain_event || (drain_read && drain_beat_q == drain_total - 1'b1);
+
+  mvu_ram_1r1w #(
+      .DEPTH(ROB_DEPTH),
+      .WIDTH(GROUP_W)
+  ) u_rob (
+      .clk_i    (clk_i),
+      .rd_en_i  (drain_read),
+      .rd_addr_i(rob_head_q),
+      .rd_data_o(rob_data),
+      .wr_en_i  (rob_write_i),
+      .wr_addr_i(rob_write_index_i),
+      .wr_data_i(rob_write_data_i),
+      .wr_mask_i('1)
+  );
+
+  // The beat read in the last cycle goes straight to the merge when nothing
+  // waits ahead of it, and only queues otherwise
+  logic beat_fifo_ready, beat_fifo_valid, beat_bypass;
+  beat_item_t beat_fifo_head;
+
+  assign beat_bypass = meta_valid_q && !beat_fifo_valid;
+
+  mvu_fifo #(
+      .DEPTH (2),
+      .data_t(beat_item_t)
+  ) u_beat_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(meta_valid_q && !(beat_bypass && beat_pop)),
+      .push_ready_o(beat_fifo_ready),
+      .push_data_i ({meta_q, rob_data}),
+      .pop_valid_o (beat_fifo_valid),
+      .pop_ready_i (beat_pop && beat_fifo_valid),
+      .pop_data_o  (beat_fifo_head),
+      .count_o     (beat_count)
+  );
+
+  assign beat_valid = beat_fifo_valid || meta_valid_q;
+  assign beat_head  = beat_fifo_valid ? beat_fifo_head : {meta_q, rob_data};
+
+  // Realign onto register bytes
+  run_idx_t merge_idx;
+  /* verilator lint_off UNUSEDSIGNAL */
+  mem_txn_t merge_run;
+  /* verilator lint_on UNUSEDSIGNAL */
+  entry_t merge_entry;
+  logic [LSU_TAG_W-1:0] merge_tag;
+  logic merge_live;
+  logic acc_valid_q;
+  logic [GroupW-1:0] acc_group_q;
+  logic [GROUP_W-1:0] acc_data_q;
+  logic [GROUP_BYTES-1:0] acc_bytes_q;
+  logic finish_q;
+  entry_t finish_entry_q;
+  logic [LSU_TAG_W-1:0] finish_tag_q;
+
+  logic [4:0] rotate;
+  logic [DestW-1:0] dest_next;
+  logic [GroupW-1:0] group_low, group_high;
+  logic [  TXN_BYTES_W:0] run_end_offset;
+  logic [TXN_BYTES_W+1:0] beat_remaining;
+  logic [5:0] lane_low, lane_high;
+  logic [GROUP_BYTES-1:0] lanes, lanes_rotated, low_bytes, high_bytes, low_positions;
+  logic [GROUP_W-1:0] data_rotated;
+  logic [2*GROUP_W-1:0] data_twice;
+  logic [2*GROUP_BYTES-1:0] lanes_twice;
+
+  assign merge_idx   = beat_head.meta.run;
+  assign merge_run   = run_i[merge_idx];
+  assign merge_entry = run_entry_i[merge_idx];
+  assign merge_tag   = run_tag_i[merge_idx];
+  assign merge_live  = entry_live_i[merge_entry] && entry_tag_i[merge_entry] == merge_tag;
+
+  always_comb begin
+    rotate = merge_run.vrf_byte[4:0] - merge_run.addr[4:0];
+    dest_next = DestW'(merge_run.vrf_byte) + (DestW'(beat_head.meta.beat) << 5) + DestW'(32) -
+        DestW'(merge_run.addr[4:0]);
+    group_high = GroupW'(dest_next >> 5);
+    group_low = group_high - 1'b1;
+    run_end_offset = (TXN_BYTES_W + 1)'(merge_run.addr[4:0]) + (TXN_BYTES_W + 1)'(merge_run.nbytes);
+    beat_remaining = (TXN_BYTES_W + 2)'(run_end_offset) -
+        ((TXN_BYTES_W + 2)'(beat_head.meta.beat) << 5);
+    lane_low = (beat_head.meta.beat == '0) ? {1'b0, merge_run.addr[4:0]} : 6'd0;
+    lane_high = (beat_remaining >= (TXN_BYTES_W + 2)'(GROUP_BYTES)) ? 6'(GROUP_BYTES) :
+        6'(beat_remaining);
+    lanes = lane_range(lane_low, lane_high);
+    data_twice = {beat_head.data, beat_head.data};
+    lanes_twice = {lanes, lanes};
+    data_rotated = GROUP_W'(data_twice >> (GROUP_W - 8 * int'(rotate)));
+    lanes_rotated = GROUP_BYTES'(lanes_twice >> (GROUP_BYTES - int'(rotate)));
+    low_positions = ~((GROUP_BYTES'(1) << rotate) - 1'b1);
+    low_bytes = lanes_rotated & low_positions;
+    high_bytes = lanes_rotated & ~low_positions;
+  end
+
+  // Merge decisions. A beat may close the group held (its lower part lands in
+  // a later group) or close the group its lower part completes (its upper
+  // part starts the next one); when both happen the beat waits a cycle.
+  logic group_ready;
+  logic emit;
+  group_item_t emit_item;
+  logic acc_next_valid;
+  logic [GroupW-1:0] acc_next_group;
+  logic [GROUP_W-1:0] acc_next_data;
+  logic [GROUP_BYTES-1:0] acc_next_bytes;
+  logic finish_next;
+
+  always_comb begin
+    logic step_valid;
+    logic [GroupW-1:0] step_group;
+    logic [GROUP_W-1:0] step_data;
+    logic [GROUP_BYTES-1:0] step_bytes;
+    logic close_held, close_low, closing;
+
+    beat_pop = 1'b0;
+    emit = 1'b0;
+    emit_item = '0;
+    emit_item.entry = merge_entry;
+    emit_item.tag = merge_tag;
+    acc_next_valid = acc_valid_q;
+    acc_next_group = acc_group_q;
+    acc_next_data = acc_data_q;
+    acc_next_bytes = acc_bytes_q;
+    finish_next = finish_q;
+    step_valid = acc_valid_q;
+    step_group = acc_group_q;
+    step_data = acc_data_q;
+    step_bytes = acc_bytes_q;
+    close_held = beat_head.meta.has_data && |low_bytes && acc_valid_q && acc_group_q != group_low;
+    close_low = beat_head.meta.has_data && |high_bytes && (|low_bytes || acc_valid_q) &&
+        (|low_bytes ? group_low : acc_group_q) != group_high;
+    closing = beat_head.meta.run_end && merge_run.last;
+
+    if (finish_q) begin
+      // Second write of a closing beat
+      emit_item.entry = finish_entry_q;
+      emit_item.tag   = finish_tag_q;
+      emit_item.write = acc_valid_q;
+      emit_item.done  = 1'b1;
+      emit_item.group = acc_group_q;
+      emit_item.data  = acc_data_q;
+      emit_item.bytes = acc_bytes_q;
+      if (group_ready) begin
+        emit = 1'b1;
+        finish_next = 1'b0;
+        acc_next_valid = 1'b0;
+      end
+    end else if (beat_valid && !merge_live) begin
+      beat_pop = 1'b1;
+      acc_next_valid = 1'b0;
+    end else if (beat_valid && group_ready) begin
+      if (close_held && close_low) begin
+        emit = 1'b1;
+        emit_item.write = 1'b1;
+        emit_item.group = acc_group_q;
+        emit_item.data = acc_data_q;
+        emit_item.bytes = acc_bytes_q;
+        acc_next_valid = 1'b0;
+      end else begin
+        beat_pop = 1'b1;
+        if (close_held) begin
+          emit = 1'b1;
+          emit_item.write = 1'b1;
+          emit_item.group = acc_group_q;
+          emit_item.data = acc_data_q;
+          emit_item.bytes = acc_bytes_q;
+          step_valid = 1'b0;
+        end
+        if (beat_head.meta.has_data && |low_bytes) begin
+          step_data = step_valid ? step_data : data_rotated;
+          step_bytes = step_valid ? step_bytes : '0;
+          step_data = (step_data & ~byte_expand(low_bytes)) |
+              (data_rotated & byte_expand(low_bytes));
+          step_bytes = step_bytes | low_bytes;
+          step_group = group_low;
+          step_valid = 1'b1;
+        end
+        if (close_low) begin
+          emit = 1'b1;
+          emit_item.write = 1'b1;
+          emit_item.group = step_group;
+          emit_item.data = step_data;
+          emit_item.bytes = step_bytes;
+          step_valid = 1'b0;
+        end
+        if (beat_head.meta.has_data && |high_bytes) begin
+          step_data = step_valid ? step_data : data_rotated;
+          step_bytes = step_valid ? step_bytes : '0;
+          step_data = (step_data & ~byte_expand(high_bytes)) |
+              (data_rotated & byte_expand(high_bytes));
+          step_bytes = step_bytes | high_bytes;
+          step_group = group_high;
+          step_valid = 1'b1;
+        end
+        // A group with every byte in place leaves at once
+        if (!emit && step_valid && (closing || step_bytes == '1)) begin
+          emit = 1'b1;
+          emit_item.write = 1'b1;
+          emit_item.done = closing;
+          emit_item.group = step_group;
+          emit_item.data = step_data;
+          emit_item.bytes = step_bytes;
+          step_valid = 1'b0;
+        end else if (closing && !emit) begin
+          emit = 1'b1;
+          emit_item.done = 1'b1;
+        end else if (closing) begin
+          finish_next = 1'b1;
+        end
+        acc_next_valid = step_valid;
+        acc_next_group = step_group;
+        acc_next_data  = step_data;
+        acc_next_bytes = step_bytes;
+      end
+    end
+  end
+
+  // Group queue
+  logic [1:0] group_count;
+  group_item_t group_head;
+
+  mvu_fifo #(
+      .DEPTH (2),
+      .data_t(group_item_t)
+  ) u_group_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(emit),
+      .push_ready_o(group_ready),
+      .push_data_i (emit_item),
+      .pop_valid_o (group_valid_o),
+      .pop_ready_i (group_pop_i),
+      .pop_data_o  (group_head),
+      .count_o     (group_count)
+  );
+
+  // Reorder buffer and drain state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rob_valid_q <= '0;
+      rob_head_q <= '0;
+      run_drain_q <= '0;
+      drain_beat_q <= '0;
+      meta_valid_q <= 1'b0;
+      meta_q <= '0;
+    end else begin
+      if (rob_write_i) begin
+        rob_valid_q[rob_write_index_i] <= 1'b1;
+      end
+      if (drain_read) begin
+        rob_valid_q[rob_head_q] <= 1'b0;
+        rob_head_q <= rob_head_q + 1'b1;
+      end
+
+      meta_valid_q <= drain_read || drain_event;
+      meta_q.run <= drain_idx;
+      meta_q.beat <= drain_beat_q;
+      meta_q.has_data <= drain_read;
+      meta_q.run_end <= drain_event || drain_beat_q == drain_total - 1'b1;
+      if (drain_run_end) begin
+        run_drain_q  <= run_drain_q + 1'b1;
+        drain_beat_q <= '0;
+      end else if (drain_read) begin
+        drain_beat_q <= drain_beat_q + 1'b1;
+      end
+    end
+  end
+
+  // Merge state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_valid_q <= 1'b0;
+      acc_group_q <= '0;
+      acc_bytes_q <= '0;
+      finish_q <= 1'b0;
+      finish_entry_q <= '0;
+      finish_tag_q <= '0;
+    end else begin
+      acc_valid_q <= acc_next_valid;
+      acc_group_q <= acc_next_group;
+      acc_bytes_q <= acc_next_bytes;
+      finish_q <= finish_next;
+      if (!finish_q && finish_next) begin
+        finish_entry_q <= merge_entry;
+        finish_tag_q   <= merge_tag;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    acc_data_q <= acc_next_data;
+  end
+
+  assign rob_pop_o = drain_read;
+  assign run_retire_o = beat_pop && beat_head.meta.run_end;
+  assign run_retire_entry_o = merge_entry;
+  assign group_write_o = group_head.write;
+  assign group_done_o = group_head.done;
+  assign group_index_o = group_head.group;
+  assign group_data_o = group_head.data;
+  assign group_bytes_o = group_head.bytes;
+  assign group_entry_o = group_head.entry;
+  assign group_tag_o = group_head.tag;
+
+  `MVU_ASSERT(BeatQueueRoom, meta_valid_q |-> beat_fifo_ready, clk_i, rst_ni)
+  `MVU_ASSERT(GroupQueueCount, group_count <= 2'd2, clk_i, rst_ni)
+  `MVU_ASSERT(RobSlotFree, rob_write_i |-> !rob_valid_q[rob_write_index_i], clk_i, rst_ni)
+  `MVU_ASSERT(GroupPopValid, group_pop_i |-> group_valid_o, clk_i, rst_ni)
+  `MVU_ASSERT_STABLE(GroupStable, group_valid_o, group_pop_i, group_head, clk_i, rst_ni)
+  `MVU_ASSERT(EmitHasRoom, emit |-> group_ready, clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,280 @@
+// AXI read side of the load path. We walk the run ring and split each run into
+// INCR bursts of up to MAX_BEATS beats that never cross a 4 KiB boundary, one
+// burst per free read id, and reserve the burst's reorder buffer slots at
+// issue. A run waits while an older store still has to write bytes it reads.
+`include "mvu_assert.svh"
+
+module mvu_lsu_load_read
+  import mvu_pkg::*;
+#(
+    parameter int unsigned ROB_DEPTH = 64,
+    parameter int unsigned RUN_DEPTH = 8,
+    parameter int unsigned MAX_BEATS = 16,
+    parameter int unsigned BEAT_W = 8,
+    localparam int unsigned RobIdxW = $clog2(ROB_DEPTH),
+    localparam int unsigned RunPtrW = $clog2(RUN_DEPTH) + 1
+) (
+    input logic clk_i,
+    // The read data ready is gated with the reset
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // Run ring and load table
+    // Only some fields of a run are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  mem_txn_t                  run_i        [RUN_DEPTH],
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic     [LSU_INSN_W-1:0] run_entry_i  [RUN_DEPTH],
+    input  logic                      run_push_i,
+    input  logic     [   RunPtrW-1:0] run_tail_i,
+    output logic     [    BEAT_W-1:0] run_issued_o [RUN_DEPTH],
+    output logic     [ RUN_DEPTH-1:0] run_ar_done_o,
+    input  logic     [ LSU_INSNS-1:0] entry_live_i,
+    input  logic     [ LSU_INSNS-1:0] entry_older_i[LSU_INSNS],
+
+    // Store side, for ordering
+    input logic [     LSU_INSNS-1:0] st_busy_i,
+    input logic [       PADDR_W-1:0] st_low_i  [     LSU_INSNS],
+    input logic [       PADDR_W-1:0] st_high_i [     LSU_INSNS],
+    input logic [AXI_MAX_WRITES-1:0] wb_valid_i,
+    input logic [       PADDR_W-1:0] wb_low_i  [AXI_MAX_WRITES],
+    input logic [       PADDR_W-1:0] wb_high_i [AXI_MAX_WRITES],
+
+    // Reorder buffer
+    output logic                  rob_write_o,
+    output logic [   RobIdxW-1:0] rob_write_index_o,
+    output logic [LSU_INSN_W-1:0] rob_write_entry_o,
+    input  logic                  rob_pop_i,
+
+    // AXI read channels
+    output logic    axi_ar_valid_o,
+    input  logic    axi_ar_ready_i,
+    output axi_ar_t axi_ar_o,
+    input  logic    axi_r_valid_i,
+    output logic    axi_r_ready_o,
+    // The data goes straight to the reorder buffer
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  axi_r_t  axi_r_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output logic               err_valid_o,
+    output logic [PADDR_W-1:0] err_addr_o,
+    output logic               idle_o
+);
+
+  localparam int unsigned NumIds = 1 << AXI_ID_W;
+  localparam int unsigned RobCountW = RobIdxW + 1;
+  localparam int unsigned RunIdxW = $clog2(RUN_DEPTH);
+
+  typedef logic [RunIdxW-1:0] run_idx_t;
+  typedef logic [LSU_INSN_W-1:0] entry_t;
+
+  function automatic logic [BEAT_W-1:0] beats_of(input logic [4:0] offset,
+                                                 input logic [TXN_BYTES_W-1:0] nbytes);
+    logic [TXN_BYTES_W+1:0] span;
+    span = (TXN_BYTES_W + 2)'(offset) + (TXN_BYTES_W + 2)'(nbytes) + 'd31;
+    return (nbytes == '0) ? '0 : BEAT_W'(span >> 5);
+  endfunction
+
+  // Run progress
+  logic [BEAT_W-1:0] run_issued_q[RUN_DEPTH];
+  logic [RUN_DEPTH-1:0] run_ar_done_q;
+  logic [RunPtrW-1:0] run_ar_q;
+
+  // Read ids
+  logic [NumIds-1:0] id_busy_q;
+  logic [RobIdxW-1:0] id_base_q[NumIds];
+  logic [BEAT_W-1:0] id_count_q[NumIds];
+  logic [BEAT_W-1:0] id_len_q[NumIds];
+  logic [PADDR_W-1:0] id_addr_q[NumIds];
+  entry_t id_entry_q[NumIds];
+
+  // Reorder buffer space
+  logic [RobIdxW-1:0] rob_tail_q;
+  logic [RobCountW-1:0] rob_used_q;
+
+  // Burst issue
+  run_idx_t ar_idx;
+  // Only some fields of a run are used at each step
+  /* verilator lint_off UNUSEDSIGNAL */
+  mem_txn_t ar_run;
+  /* verilator lint_on UNUSEDSIGNAL */
+  entry_t ar_entry;
+  logic ar_active, ar_skip, ar_issue;
+  logic ar_started_q;
+  logic [PADDR_W-1:0] ar_next_q, ar_addr;
+  logic [BEAT_W-1:0] ar_left_q, ar_left, ar_len, to_boundary;
+  logic id_free;
+  logic [AXI_ID_W-1:0] free_id;
+  logic order_ok;
+  logic ar_valid_q;
+  axi_ar_t ar_q;
+  logic [PADDR_W-1:0] ar_run_high;
+
+  assign ar_idx = run_ar_q[RunIdxW-1:0];
+  assign ar_run = run_i[ar_idx];
+  assign ar_entry = run_entry_i[ar_idx];
+  assign ar_active = run_ar_q != run_tail_i;
+  assign ar_skip = ar_run.nbytes == '0 || !entry_live_i[ar_entry];
+  assign ar_addr = ar_started_q ? ar_next_q : {ar_run.addr[PADDR_W-1:5], 5'b0};
+  assign ar_left = ar_started_q ? ar_left_q : beats_of(ar_run.addr[4:0], ar_run.nbytes);
+  assign to_boundary = BEAT_W'((13'h1000 - 13'(ar_addr[AXI_BOUNDARY_W-1:0])) >> 5);
+  assign ar_run_high = ar_run.addr + PADDR_W'(ar_run.nbytes) - 1'b1;
+
+  always_comb begin
+    ar_len = ar_left;
+    if (ar_len > BEAT_W'(MAX_BEATS)) begin
+      ar_len = BEAT_W'(MAX_BEATS);
+    end
+    if (ar_len > to_boundary) begin
+      ar_len = to_boundary;
+    end
+  end
+
+  always_comb begin
+    id_free = 1'b0;
+    free_id = '0;
+    for (int id = NumIds - 1; id >= 0; id--) begin
+      if (!id_busy_q[id]) begin
+        id_free = 1'b1;
+        free_id = AXI_ID_W'(id);
+      end
+    end
+  end
+
+  // A load waits for older overlapping stores to get their write responses.
+  // Bursts of a completed store are checked without their age, which is safe
+  // because a younger overlapping store cannot write before this load has all
+  // its data, and by then the load issues no more reads.
+  always_comb begin
+    order_ok = 1'b1;
+    for (int index = 0; index < LSU_INSNS; index++) begin
+      if (entry_older_i[ar_entry][index] && st_busy_i[index] &&
+          ar_run.addr <= st_high_i[index] && st_low_i[index] <= ar_run_high) begin
+        order_ok = 1'b0;
+      end
+    end
+    for (int index = 0; index < AXI_MAX_WRITES; index++) begin
+      if (wb_valid_i[index] && ar_run.addr <= wb_high_i[index] && wb_low_i[index] <= ar_run_high) begin
+        order_ok = 1'b0;
+      end
+    end
+  end
+
+  assign ar_issue = ar_active && !ar_skip && id_free && order_ok &&
+      RobCountW'(ROB_DEPTH) - rob_used_q >= RobCountW'(ar_len) &&
+      (!ar_valid_q || axi_ar_ready_i);
+
+  // Read beats
+  logic r_beat;
+
+  assign axi_r_ready_o = rst_ni;
+  assign r_beat = axi_r_valid_i && axi_r_ready_o;
+
+  // Run progress
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_ar_q <= '0;
+      run_ar_done_q <= '0;
+    end else begin
+      if (run_push_i) begin
+        run_ar_done_q[run_tail_i[RunIdxW-1:0]] <= 1'b0;
+      end
+      if (ar_active && (ar_skip || (ar_issue && ar_len == ar_left))) begin
+        run_ar_done_q[ar_idx] <= 1'b1;
+        run_ar_q <= run_ar_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (run_push_i) begin
+      run_issued_q[run_tail_i[RunIdxW-1:0]] <= '0;
+    end
+    if (ar_issue) begin
+      run_issued_q[ar_idx] <= run_issued_q[ar_idx] + ar_len;
+    end
+  end
+
+  // Burst issue, ids and buffer space
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_valid_q <= 1'b0;
+      ar_q <= '0;
+      ar_started_q <= 1'b0;
+      ar_next_q <= '0;
+      ar_left_q <= '0;
+      id_busy_q <= '0;
+      rob_tail_q <= '0;
+      rob_used_q <= '0;
+    end else begin
+      if (ar_issue) begin
+        ar_valid_q <= 1'b1;
+        ar_q.id <= free_id;
+        ar_q.addr <= ar_addr;
+        ar_q.len <= AXI_LEN_W'(ar_len - 1'b1);
+        ar_q.size <= 3'd5;
+        ar_q.burst <= AXI_BURST_INCR;
+        ar_started_q <= ar_len != ar_left;
+        ar_next_q <= ar_addr + (PADDR_W'(ar_len) << 5);
+        ar_left_q <= ar_left - ar_len;
+        rob_tail_q <= rob_tail_q + RobIdxW'(ar_len);
+      end else begin
+        if (axi_ar_ready_i) begin
+          ar_valid_q <= 1'b0;
+        end
+        if (ar_active && ar_skip) begin
+          ar_started_q <= 1'b0;
+        end
+      end
+
+      if (ar_issue) begin
+        id_busy_q[free_id] <= 1'b1;
+      end
+      if (r_beat && axi_r_i.last) begin
+        id_busy_q[axi_r_i.id] <= 1'b0;
+      end
+
+      rob_used_q <= rob_used_q + (ar_issue ? RobCountW'(ar_len) : '0) - RobCountW'(rob_pop_i);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ar_issue) begin
+      id_base_q[free_id]  <= rob_tail_q;
+      id_count_q[free_id] <= '0;
+      id_len_q[free_id]   <= ar_len;
+      id_addr_q[free_id]  <= ar_addr;
+      id_entry_q[free_id] <= ar_entry;
+    end
+    if (r_beat) begin
+      id_count_q[axi_r_i.id] <= id_count_q[axi_r_i.id] + 1'b1;
+    end
+  end
+
+  assign run_issued_o = run_issued_q;
+  assign run_ar_done_o = run_ar_done_q;
+  assign rob_write_o = r_beat;
+  assign rob_write_index_o = id_base_q[axi_r_i.id] + RobIdxW'(id_count_q[axi_r_i.id]);
+  assign rob_write_entry_o = id_entry_q[axi_r_i.id];
+  assign axi_ar_valid_o = ar_valid_q;
+  assign axi_ar_o = ar_q;
+
+  // Bus errors on read data
+  assign err_valid_o = r_beat && axi_r_i.resp[1];
+  assign err_addr_o = id_addr_q[axi_r_i.id];
+
+  assign idle_o = id_busy_q == '0 && !ar_valid_q;
+
+  `MVU_ASSERT_STABLE(ArStable, axi_ar_valid_o, axi_ar_ready_i, axi_ar_o, clk_i, rst_ni)
+  `MVU_ASSERT(ReadIdBusy, axi_r_valid_i |-> id_busy_q[axi_r_i.id], clk_i, rst_ni)
+  `MVU_ASSERT(ReadLastMatchesLen,
+              r_beat |-> axi_r_i.last == (id_count_q[axi_r_i.id] + 1'b1 == id_len_q[axi_r_i.id]),
+              clk_i, rst_ni)
+  `MVU_ASSERT(RobNoOverflow, rob_used_q <= RobCountW'(ROB_DEPTH), clk_i, rst_ni)
+  `MVU_ASSERT(RobPopHasBeat, rob_pop_i |-> rob_used_q != '0, clk_i, rst_ni)
+  `MVU_ASSERT(PushNotUnderIssue, run_push_i |-> !ar_active || run_tail_i[RunIdxW-1:0] != ar_idx,
+              clk_i, rst_ni)
+
+endmodule
