@@ -21,7 +21,8 @@ lines[line - 1] = indent + new
 open(path, "w").write("\n".join(lines))
 PY
   (cd "$dir" && verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
-     --x-assign unique --x-initial unique -f "dv/$bench/$name.f" --top-module "tb_$name" -Mdir obj -o tb > build.log 2>&1) \
+     --x-assign unique --x-initial unique \
+     -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" -f "dv/$bench/$name.f" --top-module "tb_$name" -Mdir obj -o tb > build.log 2>&1) \
     || { echo "$id NOBUILD"; return; }
   (cd "$dir" && timeout 300 obj/tb +test="$test" +seed="$seed" +verilator+seed+"$seed" \
      +verilator+rand+reset+2 > run.log 2>&1)
