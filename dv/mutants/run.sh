@@ -10,8 +10,13 @@ run_mutant() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 bench=$6 test=$7 seed=$8 work=$9
   local dir=$work/$id name=${bench##*/}
   rm -rf "$dir"; mkdir -p "$dir"; cp -r rtl dv "$dir"/
+  # A line that moved keeps its mutant while its text stays unique in the file
   local current; current=$(sed -n "${line}p" "$dir/$file" | sed 's/^\s*//')
-  [ "$current" = "$old" ] || { echo "$id GONE (line $file:$line changed)"; return; }
+  if [ "$current" != "$old" ]; then
+    local found; found=$(grep -n -x -F -e "$old" <(sed 's/^\s*//' "$dir/$file") | cut -d: -f1)
+    [ "$(wc -w <<< "$found")" = 1 ] || { echo "$id GONE (line $file:$line changed)"; return; }
+    line=$found
+  fi
   python3 - "$dir/$file" "$line" "$old" "$new" <<'PY'
 import sys
 path, line, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
