@@ -15,19 +15,15 @@ build_bench() {
   local bench=$1 out=$2
   local name=${bench##*/}
   verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
-    -O2 --x-assign unique --x-initial unique \
+    --x-assign unique --x-initial unique \
+    -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
     -f "dv/$bench/$name.f" --top-module "tb_$name" -Mdir "$out/$name" \
     -o "tb_$name" > "$out/$name.build.log" 2>&1
 }
 export -f build_bench
 
-fail_build=()
-for bench in $benches; do
-  if ! build_bench "$bench" "$build"; then
-    echo "BUILD FAILED: $bench (log in $build/${bench##*/}.build.log)"
-    fail_build+=("$bench")
-  fi
-done
+printf '%s\n' $benches | xargs -P "$(( (jobs + 1) / 2 ))" -I{} bash -c \
+  'build_bench "$0" "$1" || echo "BUILD FAILED: $0 (log in $1/${0##*/}.build.log)"' {} "$build"
 
 run_one() {
   local build=$1 bench=$2 test=$3 seed=$4; shift 4
