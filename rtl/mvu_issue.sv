@@ -14,7 +14,11 @@ module mvu_issue
     parameter logic [NUM_UNITS-1:0] BuiltUnits = UNITS_BUILT
 ) (
     input  logic                     clk_i,
+    // Ready is gated with the reset, so an instruction can be taken in the
+    // first cycle after the release
+    /* verilator lint_off SYNCASYNCNET */
     input  logic                     rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
     input  logic                     issue_valid_i,
     output logic                     issue_ready_o,
     input  issue_req_t               issue_i,
@@ -42,7 +46,6 @@ module mvu_issue
     return opcode == 7'b0000111 || opcode == 7'b0100111;
   endfunction
 
-  logic live_q;
   logic killing_q, kill_done_q;
   logic hold_illegal_q, hold_fault_q;
   logic ff_wait_q, ff_slot_valid_q;
@@ -57,7 +60,7 @@ module mvu_issue
   issue_req_t iq_head;
   logic [IqCountW-1:0] iq_count;
 
-  assign issue_ready_o = live_q && !killing_q && iq_push_ready;
+  assign issue_ready_o = rst_ni && !killing_q && iq_push_ready;
 
   mvu_fifo #(
       .DEPTH (IQ_DEPTH),
@@ -66,7 +69,7 @@ module mvu_issue
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (kill_i),
-      .push_valid_i(issue_valid_i && live_q && !killing_q),
+      .push_valid_i(issue_valid_i && rst_ni && !killing_q),
       .push_ready_o(iq_push_ready),
       .push_data_i (issue_i),
       .pop_valid_o (iq_valid),
@@ -193,7 +196,6 @@ module mvu_issue
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      live_q <= 1'b0;
       killing_q <= 1'b0;
       kill_done_q <= 1'b0;
       hold_illegal_q <= 1'b0;
@@ -206,7 +208,6 @@ module mvu_issue
       s3_valid_q <= 1'b0;
       mem_count_q <= '0;
     end else begin
-      live_q <= 1'b1;
       run_q <= run_d;
       mem_count_q <= mem_count_d;
 

@@ -50,7 +50,7 @@ module mvu_issue_retire
 
   always_comb begin
     for (int index = 0; index < RT_DEPTH; index++) begin
-      in_use[index] = (IndexW'(index) - head_q[IndexW-1:0]) < count;
+      in_use[index] = PtrW'(IndexW'(IndexW'(index) - head_q[IndexW-1:0])) < count;
     end
   end
 
@@ -101,10 +101,10 @@ module mvu_issue_retire
     resp_o.tag = head.tag;
     resp_o.trap = head_trap;
     resp_o.vl = head_trimmed ? VL_W'(head_slot.elem) : head.csr_after.vl;
-    resp_o.vstart = head.csr_after.vstart;
-    resp_o.cause = CAUSE_ILLEGAL_INSN;
     if (head.kind == KIND_TRAP) begin
-      resp_o.tval = XLEN'(head.insn);
+      resp_o.cause  = CAUSE_ILLEGAL_INSN;
+      resp_o.tval   = XLEN'(head.insn);
+      resp_o.vstart = head.csr_after.vstart;
     end else if (head_mem && head_trap) begin
       resp_o.cause  = head_slot.cause;
       resp_o.tval   = head_slot.tval;

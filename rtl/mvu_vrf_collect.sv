@@ -208,7 +208,9 @@ module mvu_vrf_collect
       CaptureOnlyRead,
       beat_valid_q |-> (capture_valid_q & ~{beat_sel[2].read, beat_sel[1].read, beat_sel[0].read}) == '0,
       clk_i, rst_ni)
+  // The sequencer withdraws a waiting request in the cycle its slot is flushed
   `MVU_ASSERT(RequestStable, rq_valid_i && !rq_ready_o && !slot_flushed(rq_i.slot
-                             ) |=> rq_valid_i && $stable(rq_i), clk_i, rst_ni)
+                             ) |=> rq_valid_i && $stable(rq_i) || slot_flushed($past(rq_i.slot)),
+              clk_i, rst_ni)
 
 endmodule
