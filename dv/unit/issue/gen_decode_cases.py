@@ -2,10 +2,13 @@
 """Builds decode_cases.txt, the legality table of the issue testbench.
 
 The expected outcome of every case is written here by hand from the RISC-V
-vector specification and Spike's checks. The script only assembles the
-mnemonics with riscv64-unknown-elf-as. With --spike DIR it also runs every
-case on Spike (--isa=rv64gcv_zvfh) in DIR and reports any case where Spike
-disagrees with the table.
+vector specification and Spike's checks, except the widening overlap sweep,
+whose legality comes from widen_legal() below. The register groups a legal
+vector case reads and writes come from groups(), which works from the
+mnemonic and the operand fields, never from the RTL tables. The script
+assembles the mnemonics with riscv64-unknown-elf-as. With --spike it also
+runs every case on Spike (--isa=rv64gcv_zvfh_zvl512b) in the build folder and
+reports any case where Spike disagrees with the table.
 
 Scalar operands: a0 = rs1, a1 = rs2, fa0 = rs1 bits, results go to a2.
 """
@@ -68,6 +71,19 @@ def case(asm, vt="e32m1", legal=True, avl=8, vstart=0, frm=0, rs1=0, rs2=0, **ch
 
 def ill(asm, vt="e32m1", **kwargs):
     case(asm, vt, False, **kwargs)
+
+
+def widen_legal(dest, dest_emul, source, source_emul):
+    """A wider destination may overlap a narrow source only in the destination's
+    highest-numbered part, and only when the source EMUL is 1 or more (RISC-V V
+    extension 1.0, section 5.2)."""
+    dest_regs = 1 << max(dest_emul, 0)
+    source_regs = 1 << max(source_emul, 0)
+    if dest % dest_regs or source % source_regs:
+        return False
+    if source + source_regs <= dest or dest + dest_regs <= source:
+        return True
+    return source_emul >= 0 and source == dest + dest_regs - source_regs
 
 
 # Integer arithmetic, SSS shape
@@ -397,6 +413,69 @@ ill(mem(0x07, 2, 0, 0, 1, 8, 10, 0, 1))
 ill(mem(0x27, 0, 0, 0, 1, 8, 10, 6, 1))
 ill(mem(0x07, 0, 1, 0, 1, 0, 10, 0, 1))
 
+# Register groups of masks, fractional EMUL, vd sources and single elements
+case("vadd.vv v8,v16,v24,v0.t", "e8m8")
+case("vadd.vv v8,v16,v24,v0.t", "e16m8")
+case("vadd.vv v1,v2,v3,v0.t", "e8mf2")
+case("vmseq.vv v1,v8,v16", "e8m8")
+case("vmseq.vv v1,v8,v16", "e16m8")
+case("vmseq.vx v0,v8,a0,v0.t", "e8m8")
+case("vmand.mm v1,v2,v3", "e8m8")
+case("vmsof.m v1,v2,v0.t", "e8m8")
+case("vcpop.m a2,v2,v0.t", "e8m8")
+case("viota.m v8,v1", "e8m8")
+case("vcompress.vm v8,v16,v1", "e8m8")
+case("vmacc.vv v4,v8,v12", "e32m4")
+case("vnmsub.vx v2,a0,v4", "e32m2")
+case("vfmadd.vf v1,fa0,v2", "e16mf2")
+case("vwmacc.vv v8,v4,v6", "e16m2")
+case("vfwmacc.vf v2,fa0,v1", "e16mf2")
+case("vwmaccu.vx v4,a0,v3", "e8mf2")
+case("vnsrl.wv v1,v2,v3", "e16mf2")
+case("vsext.vf8 v1,v2", "e64m1")
+case("vzext.vf2 v8,v4", "e16m8")
+case("vrgatherei16.vv v8,v16,v24", "e8m4")
+case("vrgatherei16.vv v1,v2,v3", "e64m1")
+case("vredsum.vs v1,v8,v2,v0.t", "e8m8")
+case("vwredsum.vs v1,v2,v3", "e8mf4")
+case("vmv.s.x v3,a0", "e8m8")
+case("vmv.x.s a2,v3", "e64m8")
+case("vfmv.f.s fa2,v5", "e16m4")
+case("vmerge.vvm v4,v8,v12,v0", "e32m4")
+case("vfmerge.vfm v1,v2,fa0,v0", "e16mf4")
+case("vadc.vim v8,v16,3,v0", "e8m8", usc=3)
+case("vmadc.vvm v1,v8,v16,v0", "e8m8")
+case("vmv.v.v v8,v16", "e8m8")
+case("vid.v v4,v0.t", "e16m4")
+case("vslidedown.vi v8,v16,3,v0.t", "e8m8")
+case("vlseg3e16.v v4,(a0),v0.t", "e32m1")
+case("vsseg2e64.v v4,(a0)", "e32m2")
+case("vsuxseg2ei8.v v4,(a0),v2", "e32m2")
+case("vloxei16.v v8,(a0),v16", "e8m4")
+case("vlse8.v v1,(a0),a1,v0.t", "e32mf2")
+case("vlm.v v3,(a0)", "e8m8", avl=512)
+case("vsm.v v3,(a0)", "e32mf2")
+case("vl4re16.v v4,(a0)")
+case("vs2r.v v6,(a0)", "e8mf8")
+case("vmv4r.v v4,v8", "e8mf8")
+
+# Widening overlap at every LMUL. The destination is v8 and one narrow source
+# walks across it, so a destination of the wrong size moves the legal spot.
+for name, lmul in [("mf8", -3), ("mf4", -2), ("mf2", -1), ("m1", 0), ("m2", 1), ("m4", 2)]:
+    span = 1 << max(lmul, 0)
+    for source in range(8 - 2 * span, 8 + 2 * span + 1):
+        legal = widen_legal(8, lmul + 1, source, lmul)
+        case("vwadd.vv v8,v%d,v24" % source, "e8" + name, legal)
+        case("vwadd.vv v8,v24,v%d" % source, "e8" + name, legal)
+        case("vwadd.wv v8,v24,v%d" % source, "e8" + name, legal)
+        case("vwmacc.vv v8,v%d,v24" % source, "e8" + name, legal)
+for name, lmul in [("mf4", -2), ("m1", 0), ("m4", 2)]:
+    span = 1 << max(lmul, 0)
+    for source in (8, 8 + span, 8 + 2 * span - span):
+        case("vfwadd.vv v8,v%d,v24" % source, "e16" + name, widen_legal(8, lmul + 1, source, lmul))
+ill("vwadd.vv v8,v16,v24", "e8m8")
+ill("vwadd.wv v8,v16,v24", "e16m8")
+
 # vset*
 case("vsetvli a2,a0,e32,m1,ta,ma", rs1=5, scalar=5, vl=5)
 case("vsetvli a2,a0,e32,m1,ta,ma", rs1=100, scalar=16, vl=16)
@@ -441,6 +520,134 @@ ill(".word 0x00000000")
 ill(".word 0xffffffff")
 
 
+MULTIPLY_ADD = {"vmacc", "vnmsac", "vmadd", "vnmsub", "vwmacc", "vwmaccu", "vwmaccsu", "vwmaccus",
+                "vfmacc", "vfnmacc", "vfmsac", "vfnmsac", "vfmadd", "vfnmadd", "vfmsub", "vfnmsub",
+                "vfwmacc", "vfwnmacc", "vfwmsac", "vfwnmsac"}
+NARROWING = {"vnsrl", "vnsra", "vnclip", "vnclipu", "vfncvt"}
+
+
+def register_groups(base, emul, fields=1):
+    """Group mask of a register group. At fractional EMUL only the first group
+    of each register can hold data."""
+    mask = 0
+    for reg in range(base, base + fields * (1 << max(emul, 0))):
+        mask |= (1 if emul < 0 else 3) << (2 * reg)
+    return mask
+
+
+def first_group(reg):
+    return 1 << (2 * reg)
+
+
+def groups(asm, word, vt):
+    """(read, write) group masks of a vector instruction, None for vset* and CSR
+    accesses, which dispatch nothing."""
+    name = asm.split()[0]
+    if name.startswith(("vset", "csr")):
+        return None
+    vd, vs1, vs2 = (word >> 7) & 31, (word >> 15) & 31, (word >> 20) & 31
+    masked = not (word >> 25) & 1
+    sew = lmul = 0
+    if vt != "ill":
+        raw = vtype(vt)
+        sew, lmul = (raw >> 3) & 7, raw & 7
+        lmul = lmul - 8 if lmul > 3 else lmul
+
+    def single(reg):
+        return register_groups(reg, lmul)
+
+    def wide(reg):
+        return register_groups(reg, lmul + 1)
+
+    # More than 256 mask bits are live only at SEW 8 with LMUL 8
+    def mask(reg):
+        return register_groups(reg, 0) if (sew, lmul) == (0, 3) else first_group(reg)
+
+    read = mask(0) if masked else 0
+    write = 0
+    base, _, suffix = name.partition(".")
+
+    indexed = re.fullmatch(r"v([ls])[uo]x(?:seg(\d))?ei(\d+)\.v", name)
+    strided = re.fullmatch(r"v([ls])s?(?:seg(\d))?e(\d+)(?:ff)?\.v", name)
+    whole = re.fullmatch(r"v(?:l(\d)re\d+|s(\d)r)\.v", name)
+    move = re.fullmatch(r"vmv(\d)r\.v", name)
+    if indexed or strided or whole or name in ("vlm.v", "vsm.v"):
+        store = name.startswith("vs")
+        if indexed:
+            fields = int(indexed.group(2) or 1)
+            data = register_groups(vd, lmul, fields)
+            index_emul = (int(indexed.group(3)).bit_length() - 4) - sew + lmul
+            read |= register_groups(vs2, index_emul)
+        elif strided:
+            fields = int(strided.group(2) or 1)
+            data = register_groups(vd, (int(strided.group(3)).bit_length() - 4) - sew + lmul, fields)
+        elif whole:
+            regs = int(whole.group(1) or whole.group(2))
+            data = register_groups(vd, regs.bit_length() - 1)
+        else:
+            data = register_groups(vd, 0)
+        if store:
+            read |= data
+        else:
+            write = data
+    elif move:
+        regs = int(move.group(1))
+        write = register_groups(vd, regs.bit_length() - 1)
+        read |= register_groups(vs2, regs.bit_length() - 1)
+    elif suffix == "mm":
+        write = mask(vd)
+        read |= mask(vs2) | mask(vs1)
+    elif base in ("vmsbf", "vmsif", "vmsof"):
+        write = mask(vd)
+        read |= mask(vs2)
+    elif base == "viota":
+        write = single(vd)
+        read |= mask(vs2)
+    elif base == "vid":
+        write = single(vd)
+    elif base in ("vcpop", "vfirst"):
+        read |= mask(vs2)
+    elif name in ("vmv.x.s", "vfmv.f.s"):
+        read |= first_group(vs2)
+    elif name in ("vmv.s.x", "vfmv.s.f"):
+        write = first_group(vd)
+    elif base == "vcompress":
+        write = single(vd)
+        read |= single(vs2) | mask(vs1)
+    elif suffix == "vs":
+        write = first_group(vd)
+        read |= single(vs2) | first_group(vs1)
+    elif base in ("vzext", "vsext"):
+        write = single(vd)
+        read |= register_groups(vs2, lmul - (int(suffix[2:]).bit_length() - 1))
+    elif base == "vrgatherei16":
+        write = single(vd)
+        read |= single(vs2) | register_groups(vs1, 1 - sew + lmul)
+    elif name == "vmv.v.v":
+        write = single(vd)
+        read |= single(vs1)
+    elif name in ("vmv.v.x", "vmv.v.i", "vfmv.v.f"):
+        write = single(vd)
+    else:
+        compare = base.startswith(("vms", "vmf")) or base == "vmadc"
+        widening = base.startswith(("vw", "vfw"))
+        if compare:
+            write = mask(vd)
+        elif widening:
+            write = wide(vd)
+        else:
+            write = single(vd)
+        if base in NARROWING or (widening and suffix.startswith("w")):
+            read |= wide(vs2)
+        else:
+            read |= single(vs2)
+        if suffix in ("vv", "wv", "vvm"):
+            read |= single(vs1)
+        if base in MULTIPLY_ADD:
+            read |= write
+    return read, write
+
+
 def assemble(lines, build):
     source = os.path.join(build, "decode_cases.s")
     obj = os.path.join(build, "decode_cases.o")
@@ -461,7 +668,7 @@ def write_table(path, words):
     with open(path, "w") as out:
         out.write("# Generated by gen_decode_cases.py from its case list; do not edit.\n")
         out.write("# insn vtype avl setup_vl vstart frm rs1 rs2 legal checks scalar vl evl "
-                  "uop_scalar # case\n")
+                  "uop_scalar rd_groups wr_groups # case\n")
         for entry, word in zip(CASES, words):
             checks = entry["checks"]
             mask = 0
@@ -470,12 +677,20 @@ def write_table(path, words):
                 if key in checks:
                     mask |= 1 << bit
                 values.append(checks.get(key, 0))
+            # Bit 4: a legal case that dispatches one micro-op with these groups
+            read, write = 0, 0
+            if entry["legal"] and groups(entry["asm"], word, entry["vt"]) is not None:
+                mask |= 1 << 4
+                read, write = groups(entry["asm"], word, entry["vt"])
+            if mask & 0xc and not mask & 0x10:
+                sys.exit("micro-op checks on a case that dispatches nothing: " + entry["asm"])
             raw = vtype(entry["vt"])
             setup_vl = min(entry["avl"], vlmax(raw))
-            out.write("%08x %016x %d %d %d %d %016x %016x %d %x %016x %d %d %016x # %s %s\n" %
+            out.write("%08x %016x %d %d %d %d %016x %016x %d %x %016x %d %d %016x %016x %016x "
+                      "# %s %s\n" %
                       (word, raw, entry["avl"], setup_vl, entry["vstart"], entry["frm"],
                        entry["rs1"], entry["rs2"], entry["legal"], mask, values[0], values[1],
-                       values[2], values[3], entry["asm"], entry["vt"]))
+                       values[2], values[3], read, write, entry["asm"], entry["vt"]))
 
 
 SPIKE_HEAD = """

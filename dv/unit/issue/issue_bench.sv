@@ -413,14 +413,17 @@ module issue_bench
     logic [XLEN-1:0] rs1;
     logic [XLEN-1:0] rs2;
     logic legal;
-    logic [3:0] checks;
+    logic [4:0] checks;
     logic [XLEN-1:0] scalar;
     logic [VL_W-1:0] vl;
     logic [VL_W-1:0] evl;
     logic [XLEN-1:0] uop_scalar;
+    logic [NUM_GROUPS-1:0] rd_groups;
+    logic [NUM_GROUPS-1:0] wr_groups;
   } case_t;
 
   case_t cases[$];
+  int uops_checked;
 
   // The table is read at run time from the repository root
   function automatic void load_cases();
@@ -440,7 +443,7 @@ module issue_bench
       if (line.len() < 8 || line[0] == "#") continue;
       fields = $sscanf(
           line,
-          "%h %h %d %d %d %d %h %h %d %h %h %d %d %h",
+          "%h %h %d %d %d %d %h %h %d %h %h %d %d %h %h %h",
           c.insn,
           c.vtype,
           c.avl,
@@ -454,14 +457,16 @@ module issue_bench
           c.scalar,
           c.vl,
           c.evl,
-          c.uop_scalar
+          c.uop_scalar,
+          c.rd_groups,
+          c.wr_groups
       );
-      if (fields != 14) begin
+      if (fields != 16) begin
         fail($sformatf("bad case line: %s", line));
         break;
       end
       c.legal = legal[0];
-      c.checks = checks[3:0];
+      c.checks = checks[4:0];
       c.asm_text = line.substr(line.len() > 150 ? 150 : 0, line.len() - 2);
       for (int index = 0; index < line.len(); index++) begin
         if (line[index] == "#") begin
@@ -489,6 +494,9 @@ module issue_bench
 
     if (r.trap == c.legal) begin
       fail($sformatf("%s: trap %0d, expected %0d", name, r.trap, !c.legal));
+    end else if (uops.size() != uops_before + int'(c.checks[4])) begin
+      fail($sformatf(
+           "%s: %0d uops dispatched, expected %0d", name, uops.size() - uops_before, c.checks[4]));
     end else if (!c.legal) begin
       if (r.cause != CAUSE_ILLEGAL_INSN || r.tval != XLEN'(c.insn) || r.vstart != c.vstart) begin
         fail($sformatf(
@@ -502,19 +510,22 @@ module issue_bench
       end
       if (c.checks[1] && r.vl != c.vl)
         fail($sformatf("%s: vl %0d, expected %0d", name, r.vl, c.vl));
-      if (c.checks[2] || c.checks[3]) begin
-        if (uops.size() != uops_before + 1) begin
-          fail($sformatf("%s: no uop dispatched", name));
-        end else begin
-          uop_t u;
-          u = uops[uops.size()-1];
-          if (c.checks[2] && u.vl != c.evl) begin
-            fail($sformatf("%s: uop vl %0d, expected %0d", name, u.vl, c.evl));
-          end
-          if (c.checks[3] && u.scalar != c.uop_scalar) begin
-            fail($sformatf("%s: uop scalar %0h, expected %0h", name, u.scalar, c.uop_scalar));
-          end
+      if (c.checks[4]) begin
+        uop_t u;
+        u = uops[uops.size()-1];
+        if (c.checks[2] && u.vl != c.evl) begin
+          fail($sformatf("%s: uop vl %0d, expected %0d", name, u.vl, c.evl));
         end
+        if (c.checks[3] && u.scalar != c.uop_scalar) begin
+          fail($sformatf("%s: uop scalar %0h, expected %0h", name, u.scalar, c.uop_scalar));
+        end
+        if (u.rd_groups != c.rd_groups) begin
+          fail($sformatf("%s: rd_groups %h, expected %h", name, u.rd_groups, c.rd_groups));
+        end
+        if (u.wr_groups != c.wr_groups) begin
+          fail($sformatf("%s: wr_groups %h, expected %h", name, u.wr_groups, c.wr_groups));
+        end
+        uops_checked++;
       end
     end
   endtask
@@ -525,7 +536,75 @@ module issue_bench
       run_case(cases[index]);
       if (errors != 0) return;
     end
-    $display("decode: %0d cases", cases.size());
+    $display("decode: %0d cases, %0d uops checked", cases.size(), uops_checked);
+  endtask
+
+  // Widening overlap: a wider destination may overlap a narrow source only in
+  // its highest-numbered part, and only when the source EMUL is 1 or more
+  // (RISC-V V extension 1.0, section 5.2)
+  function automatic logic widen_legal(input int dest, input int dest_emul, input int source,
+                                       input int source_emul);
+    int dest_regs, source_regs;
+    dest_regs   = 1 << ((dest_emul > 0) ? dest_emul : 0);
+    source_regs = 1 << ((source_emul > 0) ? source_emul : 0);
+    if (dest % dest_regs != 0 || source % source_regs != 0) return 1'b0;
+    if (source + source_regs <= dest || dest + dest_regs <= source) return 1'b1;
+    return source_emul >= 0 && source == dest + dest_regs - source_regs;
+  endfunction
+
+  function automatic logic [31:0] opmvv(input logic [5:0] funct6, input int vd, input int vs2,
+                                        input int vs1);
+    return {funct6, 1'b1, 5'(vs2), 5'(vs1), 3'd2, 5'(vd), 7'h57};
+  endfunction
+
+  task automatic widen_case(input logic [31:0] insn, input int lmul, input logic legal);
+    resp_t r;
+    logic [TAG_W-1:0] tag;
+    string name;
+    name = $sformatf("vwadd %08h (vd %0d vs2 %0d vs1 %0d)", insn, insn[11:7], insn[24:20],
+                     insn[19:15]);
+
+    issue(insn, '0, '0, 3'd0, tag);
+    wait_response(tag, r);
+    if (r.trap == legal) begin
+      fail($sformatf("%s at LMUL 2^%0d: trap %0d, expected %0d", name, lmul, r.trap, !legal));
+    end
+    if (r.trap) begin
+      pulse_kill();
+      wait_kill_done();
+    end
+  endtask
+
+  // Every vd below v16 against every narrow source at every LMUL of e8, in
+  // vwadd.vv (vs2, then vs1) and vwadd.wv (vs1). The other source is placed
+  // 16 registers away from vd.
+  task automatic test_widen_overlap();
+    localparam logic [5:0] Vwadd = 6'h31;
+    localparam logic [5:0] VwaddW = 6'h35;
+    localparam vlmul_e Lmuls[6] = '{LMUL_F8, LMUL_F4, LMUL_F2, LMUL_1, LMUL_2, LMUL_4};
+    localparam int LmulLog2[6] = '{-3, -2, -1, 0, 1, 2};
+    int count;
+    count = 0;
+
+    for (int index = 0; index < 6; index++) begin
+      int lmul;
+      lmul = LmulLog2[index];
+      set_vtype(XLEN'(Lmuls[index]), 64'd8);
+      for (int vd = 0; vd < 16; vd++) begin
+        int   other;
+        logic legal;
+        other = ((vd + 16) % 32) & ~7;
+        for (int source = 0; source < NUM_VREGS; source++) begin
+          legal = widen_legal(vd, lmul + 1, source, lmul);
+          widen_case(opmvv(Vwadd, vd, source, other), lmul, legal);
+          widen_case(opmvv(Vwadd, vd, other, source), lmul, legal);
+          widen_case(opmvv(VwaddW, vd, other, source), lmul, legal);
+          count += 3;
+          if (errors != 0) return;
+        end
+      end
+    end
+    $display("widen_overlap: %0d cases", count);
   endtask
 
   // Instructions of units that are not built trap after a full decode
@@ -801,6 +880,7 @@ module issue_bench
   task automatic run(input string name);
     unique case (name)
       "decode": test_decode();
+      "widen_overlap": test_widen_overlap();
       "unbuilt": test_unbuilt();
       "kill": test_kill();
       "trap_hold": test_trap_hold();

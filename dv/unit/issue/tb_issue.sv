@@ -49,7 +49,10 @@ module tb_issue;
     if (!$value$plusargs("test=%s", test_name)) test_name = "decode";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    rst_n = 1'b0;
+
+    // Flops start random, so the reset needs a real falling edge
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
