@@ -482,9 +482,10 @@ This build
 
 This build contains the integer ALU and unit-stride memory access (including
 mask, whole-register and fault-only-first forms). Instructions of the
-multiply, FMA, FP divide and permutation units, and strided, indexed and
-segment accesses, are answered with illegal instruction until those parts are
-built.
+multiply, FMA, FP divide and permutation units, the fixed-point
+instructions of the integer ALU (saturating and averaging add and subtract,
+scaling shifts and narrowing clips), and strided, indexed and segment
+accesses, are answered with illegal instruction until those parts are built.
 
 Kill
 ====

@@ -10,11 +10,12 @@ run_mutant() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 bench=$6 test=$7 seed=$8 work=$9
   local dir=$work/$id name=${bench##*/}
   rm -rf "$dir"; mkdir -p "$dir"; cp -r rtl dv "$dir"/
-  # A line that moved keeps its mutant while its text stays unique in the file
+  # A line that moved keeps its mutant; the nearest line with the same text is taken
   local current; current=$(sed -n "${line}p" "$dir/$file" | sed 's/^\s*//')
   if [ "$current" != "$old" ]; then
-    local found; found=$(grep -n -x -F -e "$old" <(sed 's/^\s*//' "$dir/$file") | cut -d: -f1)
-    [ "$(wc -w <<< "$found")" = 1 ] || { echo "$id GONE (line $file:$line changed)"; return; }
+    local found; found=$(grep -n -x -F -e "$old" <(sed 's/^\s*//' "$dir/$file") | cut -d: -f1 |
+      awk -v at="$line" '{ d = $1 - at; if (d < 0) d = -d; if (best == "" || d < bestd) { best = $1; bestd = d } } END { print best }')
+    [ -n "$found" ] || { echo "$id GONE (line $file:$line changed)"; return; }
     line=$found
   fi
   python3 - "$dir/$file" "$line" "$old" "$new" <<'PY'
