@@ -8,7 +8,7 @@ export TMPDIR ?= /tmp
 all: check
 
 # The test command that CI runs
-check: lint elab test
+check: lint elab test mutants
 
 lint:
 	verilator --lint-only -Wall rtl/lint.vlt -f $(TOP_F) --top-module mvu_top
@@ -21,6 +21,7 @@ elab:
 test:
 	mkdir -p $(BUILD)
 	python3 dv/ref/gen_fp_vectors.py --out $(BUILD)/fpvec/ci --count 2000 --seed 1
+	bash dv/spike/run_spike.sh $(BUILD)/spike
 	BUILD=$(BUILD) bash dv/run_tests.sh dv/tests.list
 
 mutants:
@@ -59,7 +60,12 @@ synth: syn-copy-mvu_top
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 
+# A unit still past 40,000 cells after synthesis stops here, because its
+# layout would take hours and most of the machine's memory
 pnr-%: syn-copy-%
+	$(call ORFS,$*) DESIGN_SIZE="$(PNR_SIZE_$*)" synth
+	cells=$$(awk '/ cells$$/ { print $$1; exit }' $(SYN_BUILD)/reports/asap7/$*/base/synth_stat.txt); \
+	test $$cells -le 40000 || { echo "$*: $$cells cells, past 40,000 at this size"; exit 1; }
 	$(call ORFS,$*) DESIGN_SIZE="$(PNR_SIZE_$*)" finish
 	$(call ORFS,$*) DESIGN_SIZE="$(PNR_SIZE_$*)" run RUN_SCRIPT=$(CURDIR)/syn/report.tcl \
 		RUN_LOG_NAME_STEM=report REPORT_FILE=$(SYN_BUILD)/pnr_$*.txt

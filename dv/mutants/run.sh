@@ -52,11 +52,16 @@ results=$(printf '%s\n' "$rows" | while IFS=$'\t' read -r id file line kind old 
 done | xargs -0 -n 9 -P "${JOBS:-$(nproc)}" bash -c 'run_mutant "$@"' _)
 printf '%s\n' "$results" | sort
 waived=$(grep -v '^#' dv/mutants/waivers 2>/dev/null | awk '{print $1}' | tr '\n' ' ')
+proved=$(grep -v '^#' dv/mutants/equivalent 2>/dev/null | awk '{print $1}' | tr '\n' ' ')
+[ "$(wc -w <<< "$waived")" -le 2 ] || { echo "more than two waived mutants"; exit 1; }
 bad=0
 while read -r id verdict _; do
   case $verdict in
     KILLED) ;;
-    SURVIVED) [[ " $waived " == *" $id "* ]] || bad=$((bad + 1)) ;;
+    SURVIVED)
+      if [[ " $waived " == *" $id "* ]]; then echo "$id waived (dv/mutants/waivers)"
+      elif [[ " $proved " == *" $id "* ]]; then echo "$id proved equivalent (dv/mutants/equivalent)"
+      else bad=$((bad + 1)); fi ;;
     *) bad=$((bad + 1)) ;;
   esac
 done <<< "$results"

@@ -60,6 +60,8 @@ module tb_ialu;
   int                             wr_pct;
   bit                             dense;
   bit                             rate;
+  bit                             widen_scalar;
+  int                             widen_index;
   bit                             trace;
 
   // Register state in program order (model) and as the DUT wrote it (tb_vrf)
@@ -206,6 +208,13 @@ module tb_ialu;
       in = '{default: 0, op: IALU_ADD};
       in.op = ialu_op_e'($urandom_range(int'(IALU_MVNR), 0));
       sew_log = $urandom_range(6, 3);
+
+      // Widening scalar forms, walking every op, SEW and sign of the scalar
+      if (widen_scalar) begin
+        ialu_op_e widening[4] = '{IALU_WADDU, IALU_WADD, IALU_WSUBU, IALU_WSUB};
+        in.op   = widening[widen_index%4];
+        sew_log = 3 + (widen_index / 4) % 3;
+      end
       in.sew = 1 << sew_log;
       in.lmul_log = int'($urandom_range(6, 0)) - 3;
       if (sew_log > in.lmul_log + 6) continue;
@@ -250,12 +259,18 @@ module tb_ialu;
         default: in.scalar_form = chance(40);
       endcase
       in.scalar = random_scalar();
+      if (widen_scalar) begin
+        in.scalar_form = 1'b1;
+        in.scalar = {$urandom, $urandom};
+        in.scalar[in.sew-1] = (widen_index / 12) % 2;
+      end
 
-      in.vd = pick_reg(dst_regs(in));
+      in.vd  = pick_reg(dst_regs(in));
       in.vs1 = pick_reg(vs1_regs(in));
       in.vs2 = pick_reg(vs2_regs(in));
       if (chance(15)) in.vs2 = in.vd;
       if (!registers_legal(in)) continue;
+      if (widen_scalar) widen_index++;
       return in;
     end
   endfunction
@@ -616,6 +631,8 @@ module tb_ialu;
     wr_pct = 75;
     dense = 1'b0;
     rate = 1'b0;
+    widen_scalar = 1'b0;
+    widen_index = 0;
     unique case (test_name)
       "random": ;
       "stall": begin
@@ -637,6 +654,10 @@ module tb_ialu;
         opnd_pct = 100;
         wr_pct = 100;
         opnd_delay_max = 0;
+      end
+      "widen_scalar": begin
+        num_insns = 48;
+        widen_scalar = 1'b1;
       end
       "rate": begin
         num_insns = 40;

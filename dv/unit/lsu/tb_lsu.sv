@@ -1459,6 +1459,28 @@ module tb_lsu;
         wait_reset_program(limit);
         return;
       end
+      "reset_page": begin
+        // The first access after a reset lands on the page of the translation
+        // entry the block wrote before it, which holds that stale address
+        insn_t insn;
+        insn = make_insn(0, OP_NORMAL, 3, 1, 8, Va4k + 64'h3040, 8, 0, 1);
+        prog.push_back(insn);
+        run_program(20000);
+
+        @(posedge clk);
+        #1 rst_n = 1'b0;
+        repeat (3) @(posedge clk);
+        reset_models();
+        prog.delete();
+        next_insn = 0;
+        prog.push_back(insn);
+        release_dispatch = 1;
+        @(posedge clk);
+        @(negedge clk);
+        rst_n = 1'b1;
+        wait_reset_program(20000);
+        return;
+      end
       "bandwidth": begin
         run_bandwidth();
         return;

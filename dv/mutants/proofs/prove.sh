@@ -1,0 +1,36 @@
+#!/usr/bin/env bash
+# Run the equivalence proofs of surviving mutants, every one or the ids given
+set -uo pipefail
+root=$(cd "$(dirname "$0")/../../.." && pwd)
+table=$root/dv/mutants/mutants.tsv
+work=$(cd "$root" && mkdir -p "${BUILD:-build}/proofs" && cd "${BUILD:-build}/proofs" && pwd)
+ids=${*:-$(ls "$root"/dv/mutants/proofs/*.eqy | xargs -n1 basename | cut -d_ -f1 | tr a-z A-Z)}
+bad=0
+
+for id in $ids; do
+  script=$(ls "$root"/dv/mutants/proofs/"${id,,}"_*.eqy)
+  IFS=$'\t' read -r _ file line _ old new _ < <(grep -P "^$id\t" "$table")
+  dir=$work/$id
+  rm -rf "$dir"; mkdir -p "$dir"
+
+  # Mutated copy of the one file, applied as dv/mutants/run.sh does
+  cp "$root/$file" "$dir/mutant.sv"
+  [ "$(sed -n "${line}p" "$dir/mutant.sv" | sed 's/^\s*//')" = "$old" ] || { echo "$id GONE"; bad=1; continue; }
+  python3 - "$dir/mutant.sv" "$line" "$new" <<'PY'
+import sys
+path, line, new = sys.argv[1], int(sys.argv[2]), sys.argv[3]
+lines = open(path).read().split("\n")
+indent = lines[line - 1][: len(lines[line - 1]) - len(lines[line - 1].lstrip())]
+lines[line - 1] = indent + new
+open(path, "w").write("\n".join(lines))
+PY
+
+  sed -e "s#@ROOT@#$root#g" -e "s#@MUTANT@#$dir/mutant.sv#g" "$script" > "$dir/proof.eqy"
+  if (cd "$dir" && eqy -j 2 -f proof.eqy > eqy.log 2>&1); then
+    echo "$id EQUIVALENT"
+  else
+    echo "$id NOT PROVED (see $dir/eqy.log)"
+    bad=1
+  fi
+done
+exit $bad
