@@ -6,17 +6,16 @@ Before design work started, the architecture plan was reviewed by reviewers
 who had no part in it and had only the requirements and the plan. They looked
 for faults in ordinary operation, in limits, errors and mode changes, and in
 the budgets, and reported each with a case that fails. Rows R1 to R14 are
-their findings. A second review of the working contract between the units
-found S1 to S6. Every row was fixed in the plan before the RTL was written,
-except where the table gives a reason.
+their findings, and every one was fixed in the plan before the RTL was
+written. A second review of the plan and the requirements found S1 to S6.
+Their fixes went into the specification and the RTL as the units were
+written, and the table gives the test that shows each one.
 
 A test is named ``<bench>/<test>``. For example ``issue/r5_vxsat`` is the
 test ``r5_vxsat`` of the testbench in ``dv/unit/issue``, run by the line
 ``unit/issue r5_vxsat 1`` of ``dv/tests.list``, and ``top/...`` names a test
-of the top-level testbench. The sequencer, register-file and top-level
-testbenches are still being written, so their tests below are planned.
-Rows whose test is "not yet written" are also in the known issues of the
-verification plan.
+of the top-level testbench (``dv/top``). Rows whose test is "not yet
+written" are also in the known issues of the verification plan.
 
 .. list-table::
    :header-rows: 1
@@ -43,7 +42,7 @@ verification plan.
      - high
      - A skipped group counts as written only once every older writer has
        written it.
-     - ``seq/r2_skip``
+     - ``seq/r2_skip``, ``top/r2``
    * - R3
      - An indexed load fills the read ids, ``vle64.v v8, (a0)`` waits behind
        it, then ``vse64.v v24, (a0)`` writes first because it checked only
@@ -51,7 +50,7 @@ verification plan.
      - high
      - A store waits for every older overlapping load that has not received
        all its data, issued or not.
-     - ``lsu/order``
+     - ``lsu/order``, ``top/r3``
    * - R4
      - (a) Masked ``vfadd.vv v8, v8, v16, v0.t`` at e64 m8 behind a load,
        then ``vmflt.vf v0``. The compare rewrote v0 after the first step had
@@ -60,7 +59,7 @@ verification plan.
      - high
      - A read releases WAR only at its last use. The index and mask of a
        memory instruction are last used by its data phase.
-     - ``seq/r4_mask_war``, ``seq/r4_index_war``
+     - ``seq/r4_mask_war``, ``seq/r4_index_war``, ``top/r4``
    * - R5
      - A saturating ``vsadd.vv``, then ``csrwi vxsat, 0``, then
        ``csrr t0, vxsat``. Spike reads 0, the plan gave 1.
@@ -68,7 +67,7 @@ verification plan.
      - A CSR instruction on ``vxsat`` or ``vcsr`` waits until every older
        instruction has completed. The architectural copy updates in retire
        order.
-     - ``issue/r5_vxsat``
+     - ``issue/r5_vxsat``, ``top/r5``
    * - R6
      - ``vluxei64.v v8, (a0), v8`` at e64 m8 over 64 pages with a smaller
        translation buffer. Elements 0 to 15 are written, a kill flushes it,
@@ -76,20 +75,20 @@ verification plan.
      - high
      - The instruction at the commit pointer counts as committed once it
        has moved any element, so a kill never flushes it.
-     - ``seq/r6_kill_moved``, ``lsu/flush`` (unit-stride access)
+     - ``seq/r6_kill_moved``, ``lsu/flush``, ``top/r6`` (unit-stride access)
    * - R7
      - A long ``vfsqrt.v``, then a load faulting at element 4, then a kill
        before the trap response. The block hung or needed a second kill.
      - medium
      - A trap response may come between kill and kill done, and the core
        needs no second kill for it.
-     - ``issue/r7_kill_trap``
+     - ``issue/r7_kill_trap``, ``top/r7``
    * - R8
      - ``csrwi vstart, 3``, vl 8, ``vle64ff.v`` with element 3 unmapped. The
        plan trapped, Spike sets vl 3 and takes no trap.
      - medium
      - Only a fault on element 0 traps. Any later fault trims vl.
-     - ``lsu/ff`` (includes the ``vstart`` 3 case)
+     - ``lsu/ff`` (includes the ``vstart`` 3 case), ``top/ff``
    * - R9
      - (a) ``vfredusum.vs`` with vl 0 wrote vd, Spike leaves it. (b) vl 4,
        all elements masked off, vs1[0] a signaling NaN. Spike writes the
@@ -160,7 +159,7 @@ verification plan.
        once that had written it, before the younger LMUL 1 write of v9.
      - high
      - The scoreboard checks every older writer by group mask.
-     - ``seq/s3_mixed_lmul``
+     - ``seq/s3_mixed_lmul``, ``top/s3``
    * - S4
      - ``vlseg8e64.v v8, (a0)`` writes the first group of every field
        register before the second group of any. A counter that assumes
@@ -175,7 +174,7 @@ verification plan.
        passes the store.
      - high
      - Overlap is checked on physical byte ranges.
-     - ``lsu/alias``
+     - ``lsu/alias``, ``top/alias``
    * - S6
      - ``vloxei`` sends its element reads on several ids, so memory serves
        them out of element order, and another agent can see the order.
