@@ -1,0 +1,48 @@
+# OpenROAD-flow-scripts setup for mvu_top and its units on ASAP7
+
+export PLATFORM      = asap7
+export DESIGN_NAME  ?= mvu_top
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+
+# Sources
+# SOURCE_ROOT holds a copy of rtl/, taken by the Makefile at the start of each run.
+export SOURCE_ROOT  ?= $(abspath $(dir $(DESIGN_CONFIG))..)
+export VERILOG_FILES = $(addprefix $(SOURCE_ROOT)/,$(filter %.sv,$(file < $(SOURCE_ROOT)/rtl/mvu_top.f)))
+export VERILOG_INCLUDE_DIRS = $(SOURCE_ROOT)/rtl
+export SDC_FILE      = $(abspath $(dir $(DESIGN_CONFIG)))/constraint.sdc
+
+# Reduced size, as a list of parameter and value pairs (ROB_DEPTH 16)
+export VERILOG_TOP_PARAMS ?= $(DESIGN_SIZE)
+
+# Synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export ADDER_MAP_FILE    :=
+export SYNTH_MEMORY_MAX_BITS ?= 4096
+
+# SRAM macros for arrays over 4,096 bits
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_64x256.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Corners
+# The fakeram Liberty has one corner only, so it is read at both.
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+
+# Full-size netlist
+# The top is synthesized with its units kept as modules, so cell counts and
+# paths can be given per unit. The load reorder buffer (64 x 256) has no macro
+# body in the RAM wrapper yet, so it is kept in flops here.
+ifeq ($(DESIGN_NAME),mvu_top)
+export SYNTH_HIERARCHICAL    = 1
+export SYNTH_MEMORY_MAX_BITS = 16384
+endif
