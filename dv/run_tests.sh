@@ -32,7 +32,7 @@ run_one() {
   if [ ! -x "$build/$name/tb_$name" ]; then
     echo "FAIL $bench $test $seed (not built)"; return
   fi
-  timeout 600 "$build/$name/tb_$name" +test="$test" +seed="$seed" \
+  timeout 300 "$build/$name/tb_$name" +test="$test" +seed="$seed" \
     +verilator+seed+"$seed" +verilator+rand+reset+2 "$@" > "$log" 2>&1
   local rc=$?
   if [ $rc -eq 0 ] && grep -q '^TEST PASSED' "$log" && ! grep -q -E '%Error|TEST FAILED' "$log"; then

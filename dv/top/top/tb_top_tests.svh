@@ -1,0 +1,1051 @@
+// Test programs of tb_top, included in its module body
+
+  // ------------------------------------------------------------------
+  // Helpers
+
+  int gen_sew = 64;
+  int gen_lmul = 8;
+
+  // LMUL in eighths of a register
+  function automatic int lmul_eighths(int code);
+    case (code)
+      5: return 1;
+      6: return 2;
+      7: return 4;
+      0: return 8;
+      1: return 16;
+      2: return 32;
+      default: return 64;
+    endcase
+  endfunction
+
+  function automatic int vlmax(int sew, int code);
+    return VLEN * lmul_eighths(code) / 8 / sew;
+  endfunction
+
+  function automatic bit legal_config(int sew, int code);
+    return code != 4 && sew <= 8 * lmul_eighths(code);
+  endfunction
+
+  function automatic void set_config(int avl, int sew, int code, bit ta = 1'b0, bit ma = 1'b0);
+    gen_sew = sew;
+    gen_lmul = code;
+    env.add(vset(avl, sew, code, ta, ma));
+  endfunction
+
+  // A register aligned to the current group size, from a small pool so
+  // that registers are reused densely
+  function automatic int pick_reg(int eighths_factor = 8);
+    int group = lmul_eighths(gen_lmul) * eighths_factor / 64;
+    int pool[$] = '{1, 2, 3, 4, 5, 8, 9, 12, 16, 17, 24, 30};
+    int reg_number;
+    if (group < 1) group = 1;
+    reg_number = env.rng.pick(pool);
+    reg_number = (reg_number / group) * group;
+    if (reg_number == 0 && env.rng.chance(70)) reg_number = group >= 32 ? 0 : group;
+    return reg_number;
+  endfunction
+
+  typedef struct {
+    string    name;
+    bit [5:0] funct6;
+    bit [2:0] forms;
+    bit       wide;
+  } alu_op_t;
+
+  // forms: bit 0 vv, bit 1 vx, bit 2 vi
+  alu_op_t alu_ops[$] = '{
+    '{"vadd", F6_VADD, 3'b111, 1'b0}, '{"vsub", F6_VSUB, 3'b011, 1'b0},
+    '{"vrsub", F6_VRSUB, 3'b110, 1'b0}, '{"vminu", F6_VMINU, 3'b011, 1'b0},
+    '{"vmin", F6_VMIN, 3'b011, 1'b0}, '{"vmaxu", F6_VMAXU, 3'b011, 1'b0},
+    '{"vmax", F6_VMAX, 3'b011, 1'b0}, '{"vand", F6_VAND, 3'b111, 1'b0},
+    '{"vor", F6_VOR, 3'b111, 1'b0}, '{"vxor", F6_VXOR, 3'b111, 1'b0},
+    '{"vsll", F6_VSLL, 3'b111, 1'b0}, '{"vsrl", F6_VSRL, 3'b111, 1'b0},
+    '{"vsra", F6_VSRA, 3'b111, 1'b0}, '{"vmseq", F6_VMSEQ, 3'b111, 1'b0},
+    '{"vmsne", F6_VMSNE, 3'b111, 1'b0}, '{"vmsltu", F6_VMSLTU, 3'b011, 1'b0},
+    '{"vmslt", F6_VMSLT, 3'b011, 1'b0}, '{"vmsleu", F6_VMSLEU, 3'b111, 1'b0},
+    '{"vmsle", F6_VMSLE, 3'b111, 1'b0}, '{"vmsgtu", F6_VMSGTU, 3'b110, 1'b0},
+    '{"vmsgt", F6_VMSGT, 3'b110, 1'b0}, '{"vnsrl", F6_VNSRL, 3'b111, 1'b1},
+    '{"vnsra", F6_VNSRA, 3'b111, 1'b1}
+  };
+
+  function automatic bit [63:0] random_scalar();
+    case (env.rng.range(0, 5))
+      0: return 64'd0;
+      1: return '1;
+      2: return 64'(env.rng.range(0, 70));
+      3: return {32'h8000_0000, env.rng.next()};
+      default: return env.rng.next64();
+    endcase
+  endfunction
+
+  // One random integer instruction of the main path at the current vtype
+  function automatic prog_item_t random_alu();
+    int kind = env.rng.range(0, 99);
+    bit vm = !env.rng.chance(30);
+    int vd = pick_reg();
+    int vs2 = pick_reg();
+    int vs1 = pick_reg();
+    if (!vm && vd == 0) vd = pick_reg();
+
+    if (kind < 55) begin
+      alu_op_t op = alu_ops[env.rng.range(0, alu_ops.size() - 1)];
+      int form;
+      if (op.wide) vs2 = pick_reg(16);
+      do form = env.rng.range(0, 2); while (!op.forms[form]);
+      case (form)
+        0: return op_vv(op.name, op.funct6, vd, vs2, vs1, vm);
+        1: return op_vx(op.name, op.funct6, vd, vs2, random_scalar(), vm);
+        default: return op_vi(op.name, op.funct6, vd, vs2, 5'(env.rng.next()), vm);
+      endcase
+    end else if (kind < 62) begin
+      // vmerge needs v0.t, vmv.v.* is the unmasked form
+      case (env.rng.range(0, 5))
+        0: return op_vv("vmerge.vvm", F6_VMERGE, vd == 0 ? 1 : vd, vs2, vs1, 1'b0);
+        1: return op_vx("vmerge.vxm", F6_VMERGE, vd == 0 ? 1 : vd, vs2, random_scalar(), 1'b0);
+        2: return op_vi("vmerge.vim", F6_VMERGE, vd == 0 ? 1 : vd, vs2, 5'(env.rng.next()), 1'b0);
+        3: return vmv_vv(vd, vs1);
+        4: return vmv_vx(vd, random_scalar());
+        default: return vmv_vi(vd, 5'(env.rng.next()));
+      endcase
+    end else if (kind < 72) begin
+      // Carry and borrow
+      case (env.rng.range(0, 6))
+        0: return op_vv("vadc.vvm", F6_VADC, vd == 0 ? 1 : vd, vs2, vs1, 1'b0);
+        1: return op_vx("vadc.vxm", F6_VADC, vd == 0 ? 1 : vd, vs2, random_scalar(), 1'b0);
+        2: return op_vi("vadc.vim", F6_VADC, vd == 0 ? 1 : vd, vs2, 5'(env.rng.next()), 1'b0);
+        3: return op_vv("vsbc.vvm", F6_VSBC, vd == 0 ? 1 : vd, vs2, vs1, 1'b0);
+        4: return op_vv("vmadc.vvm", F6_VMADC, vd, vs2, vs1, env.rng.chance(50));
+        5: return op_vx("vmadc.vxm", F6_VMADC, vd, vs2, random_scalar(), env.rng.chance(50));
+        default: return op_vv("vmsbc.vvm", F6_VMSBC, vd, vs2, vs1, env.rng.chance(50));
+      endcase
+    end else if (kind < 87) begin
+      // Widening
+      string   names[8] = '{"vwaddu", "vwadd", "vwsubu", "vwsub", "vwaddu.w", "vwadd.w",
+                            "vwsubu.w", "vwsub.w"};
+      int      which = env.rng.range(0, 7);
+      bit [5:0] funct6 = F6_VWADDU + 6'(which);
+      vd = pick_reg(16);
+      if (which >= 4) vs2 = pick_reg(16);
+      if (env.rng.chance(50)) return op_vv(names[which], funct6, vd, vs2, vs1, vm, F3_MVV);
+      return op_vx(names[which], funct6, vd, vs2, random_scalar(), vm, F3_MVX);
+    end else if (kind < 95) begin
+      int divs[3] = '{2, 4, 8};
+      return vext(env.rng.chance(50), divs[env.rng.range(0, 2)], vd, vs2, vm);
+    end else begin
+      int nrs[4] = '{1, 2, 4, 8};
+      int nr = nrs[env.rng.range(0, 3)];
+      return vmvnr((pick_reg() / nr) * nr, (pick_reg() / nr) * nr, nr);
+    end
+  endfunction
+
+  // Addresses from a few hot spots, so loads and stores overlap often
+  bit [63:0] hot_bases[$];
+
+  function automatic void make_hot_bases(bit faults);
+    hot_bases.delete();
+    for (int k = 0; k < 6; k++)
+      hot_bases.push_back(VA_DATA + 64'(env.rng.range(0, 3) * 4096 + env.rng.range(0, 63) * 64));
+    hot_bases.push_back(VA_DATA + 64'(4096 - 128));
+    hot_bases.push_back(VA_DATA + 64'(2 * 4096 - 40));
+    hot_bases.push_back(VA_HUGE + 64'(HUGE_BYTES - 256));
+    hot_bases.push_back(VA_HUGE + 64'(4096 - 64));
+    hot_bases.push_back(VA_ALIAS + 64'(128));
+    if (faults) begin
+      hot_bases.push_back(VA_HOLE + 64'(4096 - 96));
+      hot_bases.push_back(VA_HOLE + 64'(2 * 4096 + 256));
+      hot_bases.push_back(VA_HOLE + 64'(3 * 4096 - 8));
+    end
+  endfunction
+
+  // Alias page and fault pages of the random streams
+  function automatic void random_map(bit faults);
+    env.map(VA_ALIAS, PA_DATA + 48'(2 * 4096));
+    if (faults) begin
+      env.map(VA_HOLE, PA_DATA + 48'(5 * 4096));
+      env.map(VA_HOLE + 64'(2 * 4096), PA_DATA + 48'(6 * 4096), 1'b0, TLB_ACCESS_FAULT);
+    end
+  endfunction
+
+  function automatic prog_item_t random_mem(int eew_choice = 0);
+    int      eews[4] = '{8, 16, 32, 64};
+    int      eew = eew_choice != 0 ? eew_choice : eews[env.rng.range(0, 3)];
+    bit      vm = !env.rng.chance(25);
+    bit [63:0] base = hot_bases[env.rng.range(0, hot_bases.size() - 1)];
+    int      kind = env.rng.range(0, 99);
+    int      vd;
+    int      emul = lmul_eighths(gen_lmul) * eew / gen_sew;
+    int      group = emul / 8;
+    if (group < 1) group = 1;
+    vd = (pick_reg() / group) * group;
+    if (!vm && vd == 0) vd = group;
+    if (env.rng.chance(5)) base += 64'(env.rng.range(1, 7));
+    else base = base & ~64'(eew / 8 - 1);
+
+    if (kind < 40) return vload(eew, vd, base, vm);
+    if (kind < 75) return vstore(eew, vd, base, vm);
+    if (kind < 80) return vload(eew, vd, base, vm, LUMOP_FF);
+    if (kind < 85) return vlm(pick_reg(), base);
+    if (kind < 90) return vsm(pick_reg(), base);
+    begin
+      int nrs[4] = '{1, 2, 4, 8};
+      int nr = nrs[env.rng.range(0, 3)];
+      int reg_number = (env.rng.range(0, 31) / nr) * nr;
+      if (kind < 95) return vl_whole(nr, eew, reg_number, base);
+      return vs_whole(nr, reg_number, base);
+    end
+  endfunction
+
+  function automatic void random_vset();
+    int sews[4] = '{8, 16, 32, 64};
+    int codes[7] = '{5, 6, 7, 0, 1, 2, 3};
+    int sew;
+    int code;
+    int avl;
+    do begin
+      sew = sews[env.rng.range(0, 3)];
+      code = codes[env.rng.range(0, 6)];
+    end while (!legal_config(sew, code) && !env.rng.chance(5));
+    case (env.rng.range(0, 4))
+      0: avl = 0;
+      1: avl = env.rng.range(1, 8);
+      2: avl = 1000;
+      default: avl = env.rng.range(0, vlmax(sew, code) + 4);
+    endcase
+    set_config(avl, sew, code, env.rng.chance(50), env.rng.chance(50));
+  endfunction
+
+  function automatic void random_csr();
+    case (env.rng.range(0, 7))
+      0: env.add(csrr(env.csr_list[env.rng.range(0, 6)]));
+      1: env.add(csrwi(CSR_VXRM, 5'(env.rng.range(0, 3))));
+      2: env.add(csrwi(CSR_VXSAT, 5'(env.rng.range(0, 1))));
+      3: env.add(csr_op(3'd2, X_T0, CSR_VCSR, X_A0, 64'(env.rng.range(0, 7))));
+      4: env.add(csr_op(3'd7, X_T0, CSR_VCSR, 5'(env.rng.range(0, 7))));
+      5: env.add(csrwi(CSR_VSTART, 5'(env.rng.range(0, 12))));
+      6: env.add(csr_op(3'd1, X_T0, CSR_VL, X_A0, 64'd3));
+      default: env.add(csrr(CSR_VTYPE));
+    endcase
+  endfunction
+
+  // Random stream with dense register and address reuse
+  function automatic void random_stream(int count, bit faults, bit illegal);
+    make_hot_bases(faults);
+    set_config(env.rng.range(1, 64), 64, 3);
+    for (int k = 0; k < count; k++) begin
+      int kind = env.rng.range(0, 99);
+      if (kind < 7) random_vset();
+      else if (kind < 60) env.add(random_alu());
+      else if (kind < 88) env.add(random_mem());
+      else if (kind < 93) random_csr();
+      else if (kind < 96 && illegal)
+        env.add(op_vv("vmul", F6_VMUL, pick_reg(), pick_reg(), pick_reg(), 1'b1, F3_MVV));
+      else env.add(random_alu());
+    end
+  endfunction
+
+  function automatic void prologue();
+    env.add_register_init();
+    set_config(16, 64, 0);
+  endfunction
+
+  task automatic finish();
+    env.add_final_dump();
+    run_program();
+    if (u_mem.leftover() != "")
+      env.fail($sformatf("AXI transactions left at the end: %s", u_mem.leftover()));
+    if (!idle) env.fail("idle_o low at the end of the test");
+  endtask
+
+  // Bandwidth and latency runs use a fixed 40-cycle memory and no stalls
+  function automatic void quiet_world();
+    env.issue_gap_pct = 0;
+    env.resp_stall_pct = 0;
+    env.tlb_lat_min = 1;
+    env.tlb_lat_max = 1;
+    env.tlb_ready_pct = 100;
+    env.mem_lat_min = 40;
+    env.mem_lat_max = 40;
+    env.ar_ready_pct = 100;
+    env.aw_ready_pct = 100;
+    env.w_ready_pct = 100;
+    env.r_gap_pct = 0;
+    env.b_gap_pct = 0;
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Directed tests
+
+  task automatic test_smoke();
+    prologue();
+    set_config(16, 32, 0);
+    env.add(op_vv("vadd", F6_VADD, 1, 2, 3));
+    env.add(vload(32, 4, VA_DATA));
+    env.add(op_vv("vadd", F6_VADD, 5, 4, 1));
+    env.add(vstore(32, 5, VA_DATA + 64'h100));
+    env.add(vload(32, 6, VA_DATA + 64'h100));
+    finish();
+  endtask
+
+  // vset* over every SEW and LMUL code, AVL edges and the x0 forms
+  task automatic test_vset();
+    int sews[5] = '{8, 16, 32, 64, 128};
+    prologue();
+    for (int s = 0; s < 5; s++) begin
+      for (int code = 0; code < 8; code++) begin
+        int max = sews[s] <= 64 && code != 4 ? vlmax(sews[s], code) : 1;
+        int avls[5] = '{0, 1, max - 1, max, max + 1};
+        foreach (avls[k]) begin
+          env.add(vsetvli(X_T0, X_A0, 64'(avls[k] < 0 ? 0 : avls[k]),
+                          {3'b000, 1'(k), 1'(k >> 1), 3'(s), 3'(code)}));
+          env.add(csrr(CSR_VL));
+        end
+        env.add(csrr(CSR_VTYPE));
+        env.add(op_vv("vadd", F6_VADD, 8, 16, 24));
+      end
+    end
+
+    // x0 forms: rd!=x0 asks for VLMAX, rd=x0 keeps vl, VLMAX change sets vill
+    env.add(vset(5, 32, 0));
+    env.add(vsetvli(X_T0, 5'd0, 64'd3, vtypei(32, 0)));
+    env.add(vsetvli(5'd0, 5'd0, 64'd3, vtypei(32, 0)));
+    env.add(vset(5, 32, 0));
+    env.add(vsetvli(5'd0, 5'd0, 64'd3, vtypei(64, 1)));
+    env.add(vsetvli(5'd0, 5'd0, 64'd3, vtypei(16, 0)));
+    env.add(csrr(CSR_VTYPE));
+    env.add(vset(5, 32, 0));
+    env.add(vsetvli(5'd0, X_A0, 64'd7, vtypei(8, 0)));
+
+    // vsetivli and vsetvl, with reserved vtype bits
+    env.add(vsetivli(X_T0, 5'd31, 10'(vtypei(8, 5))));
+    env.add(vsetivli(X_T0, 5'd0, 10'(vtypei(16, 3))));
+    env.add(vsetivli(X_T0, 5'd17, 10'(vtypei(64, 3, 1'b1, 1'b1))));
+    env.add(vsetvl(X_T0, X_A0, 64'd33, 64'(vtypei(16, 1))));
+    env.add(vsetvl(X_T0, X_A0, 64'd33, 64'h100 | 64'(vtypei(16, 1))));
+    env.add(vsetvl(X_T0, X_A0, 64'd33, 64'h8000_0000_0000_0000 | 64'(vtypei(16, 1))));
+    env.add(vsetvl(X_T0, X_A0, 64'd9, 64'(vtypei(8, 4))));
+    env.add(vsetvl(X_T0, 5'd0, 64'd9, 64'(vtypei(8, 2))));
+    env.add(vsetvl(X_T0, X_A0, 64'hffff_ffff_ffff_ffff, 64'(vtypei(64, 3))));
+    env.add(csrr(CSR_VTYPE));
+
+    // Whole-register accesses stay legal with vill set
+    env.add(vsetvl(X_T0, X_A0, 64'd1, 64'(vtypei(8, 4))));
+    env.add(vl_whole(2, 16, 2, VA_DATA + 64'h200));
+    env.add(vs_whole(1, 3, VA_DATA + 64'h400));
+    env.add(op_vv("vadd", F6_VADD, 8, 16, 24));
+    set_config(8, 64, 0);
+    finish();
+  endtask
+
+  task automatic test_csr();
+    prologue();
+    foreach (env.csr_list[k]) env.add(csrr(env.csr_list[k]));
+    env.add(csrwi(CSR_VXRM, 5'd3));
+    env.add(csrr(CSR_VCSR));
+    env.add(csrw(CSR_VCSR, 64'hffff_ffff_ffff_fffa));
+    env.add(csrr(CSR_VXRM));
+    env.add(csrr(CSR_VXSAT));
+    env.add(csr_op(3'd3, X_T0, CSR_VCSR, X_A0, 64'd1));
+    env.add(csr_op(3'd6, X_T0, CSR_VXSAT, 5'd1));
+    env.add(csr_op(3'd7, X_T0, CSR_VCSR, 5'd4));
+    env.add(csr_op(3'd1, X_T0, CSR_VXRM, X_A0, 64'hff));
+    env.add(csrr(CSR_VCSR));
+    env.add(csrw(CSR_VSTART, 64'hffff_ffff_ffff_fe05));
+    env.add(csrr(CSR_VSTART));
+    env.add(csr_op(3'd2, X_T0, CSR_VSTART, X_A0, 64'h10));
+    env.add(csr_op(3'd7, X_T0, CSR_VSTART, 5'h1f));
+    env.add(csrr(CSR_VSTART));
+
+    // Read-only CSRs: a write traps, a set or clear of nothing reads
+    env.add(csrw(CSR_VL, 64'd3));
+    env.add(csrw(CSR_VTYPE, 64'd0));
+    env.add(csrwi(CSR_VLENB, 5'd1));
+    env.add(csr_op(3'd2, X_T0, CSR_VL, 5'd0));
+    env.add(csr_op(3'd6, X_T0, CSR_VTYPE, 5'd0));
+    env.add(csr_op(3'd7, X_T0, CSR_VLENB, 5'd0));
+    env.add(csr_op(3'd6, X_T0, CSR_VL, 5'd1));
+    env.add(csr_op(3'd3, X_T0, CSR_VLENB, X_A0, 64'd0));
+
+    // vstart not zero makes arithmetic illegal; the handler leaves it set
+    env.trap_policy = TRAP_SKIP;
+    env.add(csrwi(CSR_VSTART, 5'd2));
+    env.add(op_vv("vadd", F6_VADD, 8, 16, 24));
+    env.add(csrr(CSR_VSTART));
+    env.add(vload(64, 8, VA_DATA));
+    env.add(csrr(CSR_VSTART));
+    finish();
+  endtask
+
+  // Every main-path integer instruction at every legal SEW and LMUL
+  task automatic test_ialu();
+    int sews[4] = '{8, 16, 32, 64};
+    int codes[7] = '{5, 6, 7, 0, 1, 2, 3};
+    prologue();
+    foreach (sews[s]) begin
+      foreach (codes[c]) begin
+        int max;
+        if (!legal_config(sews[s], codes[c])) continue;
+        max = vlmax(sews[s], codes[c]);
+        set_config(env.rng.chance(30) ? max : env.rng.range(1, max), sews[s], codes[c],
+                   env.rng.chance(50), env.rng.chance(50));
+
+        // Each table entry in every form, masked and unmasked
+        foreach (alu_ops[k]) begin
+          for (int form = 0; form < 3; form++) begin
+            int vd = pick_reg();
+            int vs2 = alu_ops[k].wide ? pick_reg(16) : pick_reg();
+            int vs1 = pick_reg();
+            bit vm = env.rng.chance(50);
+            if (!alu_ops[k].forms[form]) continue;
+            if (!vm && vd == 0) vd = 1 << (codes[c] < 4 ? codes[c] : 0);
+            case (form)
+              0: env.add(op_vv(alu_ops[k].name, alu_ops[k].funct6, vd, vs2, vs1, vm));
+              1: env.add(op_vx(alu_ops[k].name, alu_ops[k].funct6, vd, vs2, random_scalar(), vm));
+              default: env.add(op_vi(alu_ops[k].name, alu_ops[k].funct6, vd, vs2,
+                                     5'(env.rng.next()), vm));
+            endcase
+          end
+        end
+        repeat (16) env.add(random_alu());
+      end
+    end
+    finish();
+  endtask
+
+  // Unit-stride loads and stores at every EEW, masked, mask and whole-register forms
+  task automatic test_ldst();
+    int eews[4] = '{8, 16, 32, 64};
+    int codes[7] = '{5, 6, 7, 0, 1, 2, 3};
+    prologue();
+    make_hot_bases(1'b0);
+    random_map(1'b0);
+    foreach (eews[s]) begin
+      foreach (codes[c]) begin
+        if (!legal_config(eews[s], codes[c])) continue;
+        set_config(env.rng.chance(50) ? vlmax(eews[s], codes[c]) :
+                   env.rng.range(1, vlmax(eews[s], codes[c])), eews[s], codes[c]);
+        foreach (eews[e]) begin
+          bit [63:0] base = VA_DATA + 64'(env.rng.range(0, 7) * 4096 + env.rng.range(0, 511) * 8);
+          int emul = lmul_eighths(codes[c]) * eews[e] / eews[s];
+          int group = emul < 8 ? 1 : emul / 8;
+          int vd = (pick_reg() / group) * group;
+          if (vd == 0) vd = group;
+          env.add(vload(eews[e], vd, base, 1'b1));
+          env.add(vstore(eews[e], vd, base + 64'h1000, 1'b1));
+          env.add(vload(eews[e], vd, base + 64'h2000, 1'b0));
+          env.add(vstore(eews[e], vd, base + 64'h3000, 1'b0));
+        end
+        env.add(vlm(pick_reg(), VA_DATA + 64'(env.rng.range(0, 4095))));
+        env.add(vsm(pick_reg(), VA_DATA + 64'h5000 + 64'(env.rng.range(0, 4095))));
+      end
+    end
+    foreach (eews[e]) begin
+      env.add(vl_whole(1, eews[e], 7, VA_DATA + 64'h700));
+      env.add(vl_whole(2, eews[e], 10, VA_DATA + 64'hff0 - 64'(eews[e])));
+      env.add(vl_whole(4, eews[e], 12, VA_HUGE + 64'h20));
+      env.add(vl_whole(8, eews[e], 16, VA_DATA + 64'h3000));
+    end
+    env.add(vs_whole(1, 7, VA_DATA + 64'h6000));
+    env.add(vs_whole(2, 10, VA_DATA + 64'h6fe0));
+    env.add(vs_whole(4, 12, VA_HUGE + 64'h1f00));
+    env.add(vs_whole(8, 16, VA_DATA + 64'h7100));
+    repeat (60) env.add(random_mem());
+    finish();
+  endtask
+
+  // Fault-only-first at element 0, at element 5, and with vstart 3
+  task automatic test_ff();
+    bit [63:0] edge_page = VA_HOLE + 64'h1000;
+    prologue();
+    env.map(VA_HOLE, PA_DATA + 48'h8000);
+    set_config(8, 64, 0);
+    env.add(vload(64, 8, edge_page, 1'b1, LUMOP_FF));
+    env.add(csrr(CSR_VL));
+    env.add(vload(64, 8, edge_page - 64'd40, 1'b1, LUMOP_FF));
+    env.add(csrr(CSR_VL));
+    env.add(op_vi("vadd", F6_VADD, 9, 8, 5'd1));
+    set_config(8, 64, 0);
+    env.add(csrwi(CSR_VSTART, 5'd3));
+    env.add(vload(64, 8, edge_page - 64'd24, 1'b1, LUMOP_FF));
+    env.add(csrr(CSR_VL));
+    env.add(csrr(CSR_VSTART));
+    set_config(8, 64, 0);
+    env.add(csrwi(CSR_VSTART, 5'd3));
+    env.add(vload(64, 8, edge_page - 64'd40, 1'b1, LUMOP_FF));
+    env.add(csrr(CSR_VL));
+
+    // Masked: inactive elements on the missing page do not trim
+    set_config(16, 32, 0);
+    env.add(vload(32, 8, edge_page - 64'd20, 1'b0, LUMOP_FF));
+    env.add(csrr(CSR_VL));
+    set_config(16, 8, 0);
+    env.add(vload(8, 8, edge_page - 64'd1, 1'b1, LUMOP_FF));
+    env.add(vload(16, 8, edge_page - 64'd5, 1'b1, LUMOP_FF));
+    env.add(csrr(CSR_VL));
+    finish();
+  endtask
+
+  // vl 0 and vstart at or above vl, masked, mask-undisturbed
+  task automatic test_vl0();
+    prologue();
+    set_config(0, 32, 1, 1'b0, 1'b0);
+    env.add(op_vv("vadd", F6_VADD, 8, 16, 24, 1'b0));
+    env.add(op_vi("vmseq", F6_VMSEQ, 4, 16, 5'd3, 1'b0));
+    env.add(vload(32, 8, VA_HOLE + 64'h40, 1'b0));
+    env.add(vstore(32, 8, VA_HOLE + 64'h40, 1'b0));
+    env.add(vload(32, 8, VA_HOLE + 64'h40, 1'b1));
+    env.add(vstore(32, 8, VA_HOLE + 64'h40, 1'b1));
+    env.add(vload(32, 8, VA_HOLE + 64'h40, 1'b1, LUMOP_FF));
+    env.add(csrr(CSR_VL));
+    set_config(4, 32, 1, 1'b0, 1'b0);
+    env.add(csrwi(CSR_VSTART, 5'd4));
+    env.add(vload(32, 8, VA_HOLE + 64'h40, 1'b0));
+    env.add(csrr(CSR_VSTART));
+    env.add(csrwi(CSR_VSTART, 5'd9));
+    env.add(vstore(32, 8, VA_HOLE + 64'h40, 1'b0));
+    env.add(csrr(CSR_VSTART));
+    env.add(csrwi(CSR_VSTART, 5'd4));
+    env.add(vstore(32, 8, VA_HOLE + 64'h40, 1'b1));
+    env.add(csrwi(CSR_VSTART, 5'd7));
+    env.add(vload(32, 8, VA_HOLE + 64'h40, 1'b1, LUMOP_FF));
+    env.add(csrr(CSR_VL));
+    env.add(csrwi(CSR_VSTART, 5'd4));
+    env.add(vlm(8, VA_HOLE));
+    env.add(csrr(CSR_VSTART));
+    finish();
+  endtask
+
+  // Page faults at the first, a middle and the last element of 4 KiB and
+  // 2 MiB pages, retried after the handler maps the page
+  task automatic test_page_fault();
+    bit [63:0] small_next = VA_HOLE + 64'h1000;
+    bit [63:0] huge_next = VA_HUGE + 64'(HUGE_BYTES);
+    int        offsets[3];
+    prologue();
+    env.map(VA_HOLE, PA_DATA + 48'h8000);
+    env.trap_policy = TRAP_RETRY;
+    env.fix_vpn.push_back(small_next[63:12]);
+    env.fix_page.push_back('{ppn: 36'(PA_DATA[47:12] + 9), huge: 1'b0, status: TLB_OK});
+    env.fix_vpn.push_back(huge_next[63:12]);
+    env.fix_page.push_back('{ppn: 36'(PA_DATA[47:12] + 10), huge: 1'b0, status: TLB_OK});
+    set_config(32, 32, 1);
+
+    // Fault at element 0, 13 and 31 of 32
+    offsets = '{0, 13 * 4, 31 * 4};
+    foreach (offsets[k]) begin
+      env.add(vload(32, 8, small_next - 64'(offsets[k])));
+      env.add(csrr(CSR_VSTART));
+      env.add(unmap_item(small_next));
+      env.add(vstore(32, 16, small_next - 64'(offsets[k]) + 64'h200, 1'b1));
+      env.add(unmap_item(small_next));
+    end
+    foreach (offsets[k]) begin
+      env.add(vload(32, 8, huge_next - 64'(offsets[k]), 1'b0));
+      env.add(unmap_item(huge_next));
+      env.add(vstore(32, 16, huge_next - 64'(offsets[k]) + 64'h200));
+      env.add(unmap_item(huge_next));
+    end
+
+    // Access faults are not fixed, so the handler skips them
+    env.map(VA_HOLE + 64'h2000, PA_DATA + 48'hb000, 1'b0, TLB_ACCESS_FAULT);
+    env.add(vload(32, 8, VA_HOLE + 64'h2000 - 64'd8));
+    env.add(vstore(32, 8, VA_HOLE + 64'h2000 - 64'd8));
+    finish();
+  endtask
+
+  // Access faults, misaligned elements and faults without a fix
+  task automatic test_misaligned();
+    prologue();
+    random_map(1'b1);
+    set_config(16, 64, 0);
+    env.add(vload(32, 8, VA_DATA + 64'h102));
+    env.add(vstore(64, 8, VA_DATA + 64'h104));
+    env.add(vload(16, 8, VA_DATA + 64'h101, 1'b0));
+    env.add(vload(64, 8, VA_HOLE + 64'h1000 + 64'h3));
+    env.add(vload(8, 8, VA_DATA + 64'h103));
+    env.add(vload(64, 8, VA_HOLE + 64'h2000 - 64'h20));
+    env.add(vstore(64, 8, VA_HOLE + 64'h2000 + 64'h8));
+    env.add(vload(64, 8, VA_HOLE + 64'h2004, 1'b1, LUMOP_FF));
+    env.add(vload(64, 8, VA_HOLE + 64'h2000 - 64'h10, 1'b1, LUMOP_FF));
+    env.add(csrr(CSR_VL));
+    env.add(vs_whole(2, 8, VA_DATA + 64'h1003));
+    finish();
+  endtask
+
+  // Masked loads with a misaligned base, on mapped, faulting and missing pages
+  task automatic test_masked_misaligned();
+    prologue();
+    random_map(1'b1);
+    set_config(32, 8, 7);
+    env.add(vload(32, 4, VA_DATA + 64'h2, 1'b0));
+    env.add(vload(32, 4, VA_HOLE + 64'h2ffa, 1'b0));
+    env.add(vload(32, 4, VA_HOLE + 64'h1ffa, 1'b0));
+    env.add(vstore(32, 4, VA_HOLE + 64'h2ffa, 1'b0));
+    set_config(16, 64, 0);
+    env.add(vload(64, 4, VA_HOLE + 64'h2ffc, 1'b0));
+    finish();
+  endtask
+
+  // Whole-register moves onto their own source
+  task automatic test_vmvnr_self();
+    prologue();
+    set_config(8, 32, 0);
+    env.add(vmvnr(3, 3, 1));
+    env.add(vmvnr(2, 2, 2));
+    env.add(vmvnr(4, 4, 4));
+    env.add(vmvnr(8, 8, 8));
+    env.add(vmvnr(0, 0, 8));
+    env.add(op_vv("vadd", F6_VADD, 16, 8, 0));
+    finish();
+  endtask
+
+  // R1: two producers of one register around a reader, LMUL 1 and 8
+  task automatic test_r1();
+    int codes[2] = '{0, 3};
+    prologue();
+    foreach (codes[c]) begin
+      int g = codes[c] == 3 ? 8 : 1;
+      set_config(vlmax(64, codes[c]), 64, codes[c]);
+      env.add(vload(64, 2 * g, VA_DATA + 64'h800));
+      env.add(op_vv("vadd", F6_VADD, g, g, 2 * g));
+      env.add(op_vv("vadd", F6_VADD, 3 * g, g, 2 * g));
+      env.add(op_vv("vadd", F6_VADD, g, g, 2 * g));
+      env.add(vstore(64, g, VA_DATA + 64'h1800));
+      repeat (12) begin
+        env.add(op_vx("vadd", F6_VADD, g, g, random_scalar()));
+        if (env.rng.chance(50)) env.add(op_vv("vxor", F6_VXOR, 3 * g, g, 3 * g));
+      end
+      env.add(vstore(64, g, VA_DATA + 64'h2800));
+    end
+    finish();
+  endtask
+
+  // R2: a short write behind a slow producer of the same group
+  task automatic test_r2();
+    prologue();
+    env.mem_lat_min = 150;
+    env.mem_lat_max = 200;
+    set_config(64, 64, 3);
+    env.add(vload(64, 8, VA_DATA + 64'h1000));
+    set_config(4, 64, 3);
+    env.add(op_vi("vadd", F6_VADD, 8, 8, 5'd1));
+    set_config(64, 64, 3);
+    env.add(vstore(64, 8, VA_DATA + 64'h4000));
+    env.add(vload(64, 16, VA_DATA + 64'h2000));
+    set_config(0, 64, 3);
+    env.add(op_vi("vadd", F6_VADD, 16, 16, 5'd1));
+    set_config(64, 64, 3);
+    env.add(vstore(64, 16, VA_DATA + 64'h5000));
+    finish();
+  endtask
+
+  // R3: a store to the bytes of an older load still waiting for data
+  task automatic test_r3();
+    prologue();
+    env.mem_lat_min = 100;
+    env.mem_lat_max = 200;
+    set_config(64, 64, 3);
+    for (int k = 0; k < 4; k++) begin
+      bit [63:0] base = VA_DATA + 64'(k * 4096 + 64 * env.rng.range(0, 16));
+      env.add(vload(64, 8, base));
+      env.add(vstore(64, 24, base));
+      env.add(vload(64, 16, base + 64'h40));
+      env.add(vstore(64, 8, base + 64'h80));
+      env.add(vload(8, 0, base + 64'h20, 1'b1, LUMOP_MASK));
+    end
+    finish();
+  endtask
+
+  // R4: a masked reader of v0 and then a writer of v0, as an ALU op and as a load
+  task automatic test_r4();
+    prologue();
+    env.mem_lat_min = 60;
+    env.mem_lat_max = 150;
+    set_config(64, 64, 3);
+    env.add(vload(64, 16, VA_DATA + 64'h3000));
+    env.add(op_vv("vadd", F6_VADD, 8, 8, 16, 1'b0));
+    env.add(op_vx("vmseq", F6_VMSEQ, 0, 24, 64'd5));
+    env.add(vstore(64, 8, VA_DATA + 64'h5000));
+    env.add(vload(64, 8, VA_DATA + 64'h6000, 1'b0));
+    env.add(op_vi("vmsne", F6_VMSNE, 0, 16, 5'd0));
+    env.add(vstore(64, 8, VA_DATA + 64'h7000, 1'b0));
+    set_config(512, 8, 3);
+    env.add(vload(8, 8, VA_DATA + 64'h1000, 1'b0));
+    env.add(op_vi("vmsleu", F6_VMSLEU, 0, 24, 5'd9));
+    env.add(vstore(8, 8, VA_DATA + 64'h2000, 1'b0));
+    finish();
+  endtask
+
+  // R5: vxsat written by csrwi behind other work, then read back
+  task automatic test_r5();
+    prologue();
+    set_config(64, 64, 3);
+    env.add(op_vv("vsaddu", F6_VSADDU, 8, 16, 24));
+    env.add(csrwi(CSR_VXSAT, 5'd1));
+    env.add(op_vv("vadd", F6_VADD, 8, 16, 24));
+    env.add(csrr(CSR_VXSAT));
+    env.add(op_vv("vsaddu", F6_VSADDU, 8, 16, 24));
+    env.add(csrwi(CSR_VXSAT, 5'd0));
+    env.add(csrr(CSR_VXSAT));
+    env.add(op_vv("vadd", F6_VADD, 0, 16, 24));
+    env.add(csrw(CSR_VCSR, 64'd7));
+    env.add(csrr(CSR_VXSAT));
+    env.add(csrr(CSR_VXRM));
+    env.add(vload(64, 8, VA_DATA));
+    env.add(csrwi(CSR_VXSAT, 5'd0));
+    env.add(csrr(CSR_VCSR));
+    finish();
+  endtask
+
+  // R6: a kill in every cycle of a page-crossing load's pre-pass while its
+  // second page is slow to translate; registers are compared at every kill
+  task automatic test_r6();
+    bit [63:0] base = VA_DATA + 64'h1000 - 64'h100;
+    prologue();
+    env.check_after_kill = 1'b1;
+    env.tlb_slow_extra[base[63:12] + 1] = 40;
+    set_config(512, 8, 3);
+    run_program();
+    for (int delay = 0; delay < 60; delay += 1) begin
+      env.kill_after_index = env.prog.size();
+      env.kill_after_delay = delay;
+      env.add(vload(8, 8, base));
+      env.add(op_vi("vadd", F6_VADD, 16, 8, 5'd1));
+      env.add(op_vx("vadd", F6_VADD, 8, 8, 64'(delay)));
+      run_program();
+      env.kill_after_index = -1;
+    end
+    finish();
+  endtask
+
+  // R7 and S2: a fault found behind older work, with a kill in every cycle
+  // between the fault's TLB response and the trap response
+  task automatic test_r7();
+    bit [63:0] base = VA_HOLE + 64'h1000 - 64'd32;
+    longint    window;
+    prologue();
+    env.map(VA_HOLE, PA_DATA + 48'h8000);
+    env.resp_stall_pct = 0;
+    set_config(64, 64, 3);
+
+    // Measure the window once, then kill at each cycle of it
+    window = 0;
+    for (int delay = -1; delay <= window + 2; delay++) begin
+      env.kill_after_fault = delay;
+      env.fault_rsp_cycle = -1;
+      env.trap_resp_cycle = -1;
+      repeat (4) env.add(op_vv("vadd", F6_VADD, 8, 8, 16));
+      env.add(vload(64, 24, base));
+      env.add(op_vi("vadd", F6_VADD, 16, 16, 5'd1));
+      run_program();
+      if (delay == -1) begin
+        window = env.trap_resp_cycle - env.last_fault_cycle;
+        env.note($sformatf("fault to trap response window %0d cycles", window));
+        if (window > 400) window = 400;
+      end
+    end
+    env.kill_after_fault = -1;
+
+    // Crossing load: the first page moves data, the second faults late
+    env.tlb_slow_extra[base[63:12] + 1] = 30;
+    env.check_after_kill = 1'b1;
+    for (int delay = 0; delay < 50; delay += 2) begin
+      env.kill_after_index = env.prog.size();
+      env.kill_after_delay = delay;
+      env.add(vload(64, 24, base));
+      run_program();
+      env.kill_after_index = -1;
+    end
+    finish();
+  endtask
+
+  // S3: producers of different LMUL covering one group
+  task automatic test_s3();
+    prologue();
+    env.mem_lat_min = 120;
+    env.mem_lat_max = 200;
+    set_config(64, 64, 3);
+    env.add(vload(64, 16, VA_DATA + 64'h1000));
+    env.add(op_vv("vadd", F6_VADD, 8, 16, 24));
+    set_config(8, 64, 0);
+    env.add(op_vv("vadd", F6_VADD, 9, 1, 2));
+    set_config(64, 64, 3);
+    env.add(op_vv("vadd", F6_VADD, 0, 8, 16));
+    env.add(vstore(64, 0, VA_DATA + 64'h3000));
+    set_config(32, 64, 2);
+    env.add(vload(64, 12, VA_DATA + 64'h2000));
+    set_config(8, 64, 0);
+    env.add(op_vi("vadd", F6_VADD, 13, 3, 5'd7));
+    env.add(vload(64, 14, VA_DATA + 64'h2800));
+    set_config(64, 64, 3);
+    env.add(op_vv("vxor", F6_VXOR, 24, 8, 16));
+    finish();
+  endtask
+
+  // S5: store and load through two virtual pages of one physical page
+  task automatic test_alias();
+    prologue();
+    env.map(VA_ALIAS, PA_DATA + 48'h3000);
+    env.mem_lat_min = 20;
+    env.mem_lat_max = 200;
+    set_config(64, 64, 3);
+    for (int k = 0; k < 6; k++) begin
+      int offset = 64 * env.rng.range(0, 40);
+      env.add(vstore(64, 8 * (k % 4), VA_DATA + 64'h3000 + 64'(offset)));
+      env.add(vload(64, 8 * ((k + 1) % 4), VA_ALIAS + 64'(offset + 64 * env.rng.range(0, 4))));
+      env.add(vstore(64, 8 * ((k + 2) % 4), VA_ALIAS + 64'(offset)));
+      env.add(vload(8, 8 * ((k + 3) % 4), VA_DATA + 64'h3000 + 64'(offset + 7)));
+    end
+    finish();
+  endtask
+
+  // Second review case 1: scalar accesses wait for idle_o behind vector stores
+  task automatic test_scalar_order();
+    prologue();
+    env.mem_lat_min = 60;
+    env.mem_lat_max = 200;
+    set_config(64, 64, 3);
+    for (int k = 0; k < 8; k++) begin
+      bit [63:0] base = VA_DATA + 64'(k * 1024);
+      env.add(op_vx("vadd", F6_VADD, 8, 8, 64'(k)));
+      env.add(vstore(64, 8, base));
+      env.add(scalar_item(IT_SCALAR_LD, base + 64'(8 * env.rng.range(0, 63)), 8));
+      env.add(scalar_item(IT_SCALAR_ST, base + 64'(8 * env.rng.range(0, 63)), 8,
+                          env.rng.next64()));
+      env.add(vload(64, 16, base));
+      env.add(vstore(32, 16, base + 64'h200));
+      env.add(scalar_item(IT_SCALAR_LD, base + 64'h200 + 64'(4 * env.rng.range(0, 63)), 4));
+    end
+    finish();
+  endtask
+
+  // Kills with an empty queue, a full queue, responses held back and a
+  // trap hold, and interrupts at random during random work
+  task automatic test_kill();
+    prologue();
+    env.check_after_kill = 1'b1;
+    env.add(ctl_item(IT_DRAIN));
+    env.add(ctl_item(IT_KILL));
+    set_config(64, 64, 3);
+
+    // Full issue queue behind held responses
+    run_program();
+    env.resp_stall_pct = 100;
+    env.kill_after_index = env.prog.size() + 3;
+    env.kill_after_delay = 30;
+    repeat (20) env.add(op_vv("vadd", F6_VADD, 8, 8, 16));
+    fork
+      begin
+        wait_cycles(80);
+        env.resp_stall_pct = 30;
+      end
+    join_none
+    run_program();
+    env.kill_after_index = -1;
+
+    // Kill in the trap hold of an illegal instruction
+    env.add(op_vv("vmul", F6_VMUL, 8, 8, 16, 1'b1, F3_MVV));
+    repeat (6) env.add(op_vv("vadd", F6_VADD, 8, 8, 16));
+    run_program();
+
+    // Interrupts during random work
+    env.irq_per_10k = 100;
+    random_map(1'b1);
+    random_stream(300, 1'b1, 1'b1);
+    run_program();
+    env.irq_per_10k = 0;
+    env.check_after_kill = 1'b0;
+    finish();
+  endtask
+
+  task automatic test_random();
+    prologue();
+    random_map(1'b0);
+    random_stream(1500, 1'b0, 1'b0);
+    finish();
+  endtask
+
+  task automatic test_random_fault();
+    prologue();
+    random_map(1'b1);
+    env.irq_per_10k = 30;
+    env.tlb_lat_max = 20;
+    random_stream(1500, 1'b1, 1'b1);
+    finish();
+  endtask
+
+  task automatic test_backpressure();
+    prologue();
+    random_map(1'b1);
+    env.issue_gap_pct = 40;
+    env.resp_stall_pct = 70;
+    env.tlb_ready_pct = 25;
+    env.ar_ready_pct = 20;
+    env.aw_ready_pct = 20;
+    env.w_ready_pct = 25;
+    env.r_gap_pct = 50;
+    env.b_gap_pct = 50;
+    env.tlb_lat_max = 30;
+    env.watchdog_cycles = 50000;
+    random_stream(600, 1'b1, 1'b1);
+    finish();
+  endtask
+
+  task automatic test_axi_error();
+    prologue();
+    random_map(1'b0);
+    env.r_err_pct = 10;
+    env.b_err_pct = 10;
+    env.bus_clear_pct = 20;
+    env.irq_per_10k = 5;
+    random_stream(800, 1'b0, 1'b0);
+    finish();
+    if (env.bus_errors == 0) env.fail("no bus error was injected");
+  endtask
+
+  // Reset in the middle of traffic, and an issue in the first cycle after it
+  task automatic test_reset();
+    prologue();
+    random_map(1'b1);
+    env.issue_at_release = 1'b1;
+    random_stream(900, 1'b1, 1'b1);
+    repeat (3) begin
+      wait_cycles(env.rng.range(300, 3000));
+      pulse_reset(env.rng.range(1, 4));
+    end
+    finish();
+  endtask
+
+  // ------------------------------------------------------------------
+  // Measurements
+
+  // Copy bandwidth: vle64/vse64 at LMUL 8 against a fixed 40-cycle memory
+  task automatic test_copy_bw();
+    real read_pct;
+    real write_pct;
+    prologue();
+    quiet_world();
+    set_config(64, 64, 3);
+    run_program();
+    env.measure = 1'b1;
+    for (int k = 0; k < 48; k++) begin
+      env.add(vload(64, 8 * (k % 4), VA_DATA + 64'(k * 512)));
+      env.add(vstore(64, 8 * (k % 4), VA_DATA + 64'h8000 + 64'(k * 512)));
+    end
+    run_program();
+    env.measure = 1'b0;
+    read_pct = 100.0 * real'(env.r_beats) / real'(env.r_last - env.r_first + 1);
+    write_pct = 100.0 * real'(env.w_beats) / real'(env.w_last - env.w_first + 1);
+    $display("METRIC copy_bw_read_pct %0.1f target 80", read_pct);
+    $display("METRIC copy_bw_write_pct %0.1f target 80", write_pct);
+    finish();
+  endtask
+
+  // Page-fault latency from the faulting TLB response to the trap response,
+  // with nothing older and behind older work. Behind older work the start
+  // is the later of the TLB response and the previous response.
+  task automatic test_fault_latency();
+    longint alone;
+    longint behind_raw;
+    longint behind;
+    prologue();
+    quiet_world();
+    env.map(VA_HOLE, PA_DATA + 48'h8000);
+    set_config(8, 64, 0);
+    run_program();
+
+    env.add(vload(64, 8, VA_HOLE + 64'h1000 - 64'd16));
+    run_program();
+    alone = env.trap_resp_cycle - env.last_fault_cycle;
+
+    set_config(64, 64, 3);
+    repeat (6) env.add(op_vv("vadd", F6_VADD, 8, 8, 16));
+    env.add(vload(64, 24, VA_HOLE + 64'h1000 - 64'd16));
+    run_program();
+    behind_raw = env.trap_resp_cycle - env.last_fault_cycle;
+    behind = env.trap_resp_cycle - (env.last_fault_cycle > env.trap_prev_resp_cycle ?
+                                    env.last_fault_cycle : env.trap_prev_resp_cycle);
+    $display("METRIC fault_latency %0d target 64", alone);
+    $display("METRIC fault_latency_behind_work %0d target 64", behind);
+    $display("METRIC fault_latency_behind_work_from_tlb %0d target none", behind_raw);
+    finish();
+  endtask
+
+  // Chaining latency seen at the ports. A pair of LMUL 1 vadd.vv (two
+  // groups each) runs alone, once with the second reading the first's
+  // result and once reading other registers. The extra completion time of
+  // the dependent pair is the producer's read-to-write depth plus the
+  // write-to-read chaining latency minus the two-cycle issue spacing. The
+  // ALU needs at least two cycles from read to write, so the figure is an
+  // upper bound on the chaining latency. At LMUL 8 the consumer should not
+  // wait at all, since the producer's first groups are written long before
+  // the consumer would read them, so any extra time there means the
+  // consumer waited for more than the first group.
+  task automatic test_chain_latency();
+    int     codes[2] = '{0, 3};
+    longint extra[2];
+    prologue();
+    quiet_world();
+    foreach (codes[c]) begin
+      int     g = codes[c] == 3 ? 8 : 1;
+      longint dependent = 0;
+      longint independent = 0;
+      set_config(vlmax(64, codes[c]), 64, codes[c]);
+      run_program();
+      for (int rep = 0; rep < 4; rep++) begin
+        int first = env.prog.size();
+        env.add(op_vv("vadd", F6_VADD, g, 2 * g, 3 * g));
+        env.add(op_vv("vadd", F6_VADD, g == 8 ? 0 : 4, 2 * g, 3 * g));
+        run_program();
+        independent += env.resp_cycle[first + 1] - env.resp_cycle[first];
+        first = env.prog.size();
+        env.add(op_vv("vadd", F6_VADD, g, 2 * g, 3 * g));
+        env.add(op_vv("vadd", F6_VADD, g == 8 ? 0 : 4, g, 3 * g));
+        run_program();
+        dependent += env.resp_cycle[first + 1] - env.resp_cycle[first];
+      end
+      extra[c] = (dependent - independent) / 4;
+    end
+    $display("METRIC chain_latency %0d target 3", extra[0]);
+    $display("METRIC chain_wait_lmul8 %0d target 0", extra[1]);
+    finish();
+  endtask
+
+  // ------------------------------------------------------------------
+
+  task automatic run_test(string name);
+    case (name)
+      "smoke": test_smoke();
+      "vset": test_vset();
+      "csr": test_csr();
+      "ialu": test_ialu();
+      "ldst": test_ldst();
+      "ff": test_ff();
+      "vl0": test_vl0();
+      "page_fault": test_page_fault();
+      "misaligned": test_misaligned();
+      "masked_misaligned": test_masked_misaligned();
+      "vmvnr_self": test_vmvnr_self();
+      "r1": test_r1();
+      "r2": test_r2();
+      "r3": test_r3();
+      "r4": test_r4();
+      "r5": test_r5();
+      "r6": test_r6();
+      "r7": test_r7();
+      "s3": test_s3();
+      "alias": test_alias();
+      "scalar_order": test_scalar_order();
+      "kill": test_kill();
+      "random": test_random();
+      "random_fault": test_random_fault();
+      "backpressure": test_backpressure();
+      "axi_error": test_axi_error();
+      "reset": test_reset();
+      "copy_bw": test_copy_bw();
+      "fault_latency": test_fault_latency();
+      "chain_latency": test_chain_latency();
+      "spike": test_spike();
+      default: env.fail($sformatf("unknown test %s", name));
+    endcase
+  endtask
