@@ -108,11 +108,9 @@ Each line is a known gap of this build and its reason.
 - Strided, indexed and segment accesses are not built and are answered with
   illegal instruction. The scoreboard already tracks groups by mask for
   segment order, and the ordered-indexed rule is in the specification only.
-- Four top-level tests fail and are listed in `dv/known_failures.txt`:
+- Three top-level tests fail and are listed in `dv/known_failures.txt`:
   `masked_misaligned 1`, `random_fault 3` and `random_fault 4` hang (cycle
-  watchdog) for a cause not yet found, and `r7 1` livelocks because the
-  testbench kills in the cycle a pre-pass fault is reported and then replays
-  the same load.
+  watchdog) for a cause not yet found, in the RTL or the testbench.
 - Timing is not met at 400 MHz (`make synth`): the pre-pass walker of
   `mvu_lsu_addr` runs about 60 logic levels into the register file's operand
   queue, the AXI read valid drives the reorder buffer's write enable, and
