@@ -285,19 +285,9 @@ Cover points
 Known issues
 ============
 
-* ``mvu_imul``, ``mvu_fma``, ``mvu_fdiv`` and ``mvu_perm`` are not built.
-  Their instructions are answered with illegal instruction.
-* Fixed-point instructions are not yet built.
-* Strided, indexed and segment memory access are not yet built.
-* R9 and the reduction and slide parts of R12 have no test yet, because
-  ``mvu_perm`` is not built.
-* S4 and S6 have no test yet, because segment and indexed access are not
-  built.
-* ``make fpvec`` is not yet written (R13).
-* The sequencer, register-file and top-level testbenches are still being
-  written. The tests the design review names for them do not exist yet.
-* The unit-level copy kernel (``lsu/bandwidth``) stays below the 80 %
-  bandwidth target and is listed in ``dv/known_failures.txt``.
-* No mutant has been drawn yet, so the mutant run is not yet in CI, and the
-  coverage and formal targets are not in CI either.
-* ``make pnr`` has not been run.
+The known issues of this build are listed in the README, a line and a reason
+each, and the tests that fail on the current design are listed in
+``dv/known_failures.txt``. Of the design-review rows, R9, the reduction and
+slide parts of R12, and R13 have no test yet, because ``mvu_perm`` and
+``make fpvec`` are not built. S4 is tested in the sequencer testbench only and
+S6 is in this plan only, because segment and indexed access are not built.
