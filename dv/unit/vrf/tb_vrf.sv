@@ -119,7 +119,7 @@ module tb_vrf;
   bit                        gen_enable = 0;
   bit                        verbose = 0;
 
-  // Register file model, 64 groups of 256 bits in the contract's layout
+  // Register file model, 64 groups of 256 bits in the specified layout
   logic      [GroupBits-1:0] model                [NUM_GROUPS];
   int                        read_lock            [NUM_GROUPS];
   bit                        write_lock           [NUM_GROUPS];
@@ -181,7 +181,7 @@ module tb_vrf;
     return rnd(100) < percent;
   endfunction
 
-  // Bank of a group from its register number, written from the contract
+  // Bank of a group from its register number, written from the specification
   function automatic int tb_bank(int group);
     int vreg;
     int high;
