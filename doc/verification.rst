@@ -103,7 +103,8 @@ Spike comparison
 Whole programs are written by the team in assembly and kept in
 ``dv/tests/cases/``. They are built with ``riscv64-unknown-elf-gcc`` (Debian
 package gcc-riscv64-unknown-elf) and run on Spike with
-``--isa=rv64gcv_zvfh --log-commits``. The testbench replays the program's
+``--isa=rv64gcv_zvfh_zvl512b --log-commits`` (Spike's own VLEN is 128, so
+Zvl512b is added to match ours). The testbench replays the program's
 vector instructions and vector CSR accesses from the log, taking rs1 and rs2
 from the scalar register values the log implies, with memory preloaded from
 the program image and an identity-mapped TLB. Every vector register write and

@@ -108,9 +108,12 @@ Each line is a known gap of this build and its reason.
 - Strided, indexed and segment accesses are not built and are answered with
   illegal instruction. The scoreboard already tracks groups by mask for
   segment order, and the ordered-indexed rule is in the specification only.
-- Three top-level tests fail and are listed in `dv/known_failures.txt`:
-  `masked_misaligned 1`, `random_fault 3` and `random_fault 4` hang (cycle
-  watchdog) for a cause not yet found, in the RTL or the testbench.
+- Three top-level tests hang (cycle watchdog) and are listed in
+  `dv/known_failures.txt`. In `masked_misaligned 1` and `random_fault 3` a
+  masked `vle32.v` whose first active element is misaligned, on a page that
+  answers with an access fault, gets no TLB request and no response
+  (`mvu_lsu_addr`). In `random_fault 4` a `vmv8r.v` after masked accesses to
+  faulting pages never responds; its cause is not yet found.
 - Timing is not met at 400 MHz (`make synth`): the pre-pass walker of
   `mvu_lsu_addr` runs about 60 logic levels into the register file's operand
   queue, the AXI read valid drives the reorder buffer's write enable, and
