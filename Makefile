@@ -60,6 +60,12 @@ synth: syn-copy-mvu_top
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 
+# One unit alone at full size, synthesized and timed (make synth-mvu_fma)
+synth-%: syn-copy-%
+	$(call ORFS,$*) synth
+	$(call ORFS,$*) run RUN_SCRIPT=$(CURDIR)/syn/report.tcl \
+		RUN_LOG_NAME_STEM=report REPORT_FILE=$(SYN_BUILD)/synth_$*.txt
+
 # A unit still past 40,000 cells after synthesis stops here, because its
 # layout would take hours and most of the machine's memory
 pnr-%: syn-copy-%
