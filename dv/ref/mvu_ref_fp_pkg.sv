@@ -1,5 +1,7 @@
 // Bit-accurate behavioural IEEE 754 arithmetic for the reference model
 package mvu_ref_fp_pkg;
+  import mvu_pkg::fma_op_e;
+  import mvu_pkg::fdiv_op_e;
 
   // Rounding modes as in frm, plus round to odd for vfncvt.rod
   localparam bit [2:0] RM_RNE = 3'd0;
@@ -444,6 +446,371 @@ package mvu_ref_fp_pkg;
     if (sign) magnitude = (-magnitude) & int_mask;
     if (magnitude == 0) return result(zero_of(1'b0, width), 5'd0);
     return round_pack(sign, wide_t'(magnitude), 0, 1'b0, width, rm);
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Widening forms. The narrow operands are widened exactly and the wide
+  // operation rounds once, so a signaling NaN raises NV in the widening.
+
+  function automatic fp_result_t fp_widen(bit [63:0] a_bits, int width);
+    return fp_to_fp(a_bits, width, 2 * width, RM_RNE);
+  endfunction
+
+  function automatic fp_result_t with_flags(fp_result_t r, bit [4:0] flags);
+    r.flags |= flags;
+    return r;
+  endfunction
+
+  function automatic fp_result_t fp_wadd(bit [63:0] a_bits, bit [63:0] b_bits, int width,
+                                         bit [2:0] rm);
+    fp_result_t a = fp_widen(a_bits, width);
+    fp_result_t b = fp_widen(b_bits, width);
+    return with_flags(fp_add(a.value, b.value, 2 * width, rm), a.flags | b.flags);
+  endfunction
+
+  function automatic fp_result_t fp_wsub(bit [63:0] a_bits, bit [63:0] b_bits, int width,
+                                         bit [2:0] rm);
+    fp_result_t a = fp_widen(a_bits, width);
+    fp_result_t b = fp_widen(b_bits, width);
+    return with_flags(fp_sub(a.value, b.value, 2 * width, rm), a.flags | b.flags);
+  endfunction
+
+  function automatic fp_result_t fp_wadd_w(bit [63:0] a_wide, bit [63:0] b_bits, int width,
+                                           bit [2:0] rm);
+    fp_result_t b = fp_widen(b_bits, width);
+    return with_flags(fp_add(a_wide, b.value, 2 * width, rm), b.flags);
+  endfunction
+
+  function automatic fp_result_t fp_wsub_w(bit [63:0] a_wide, bit [63:0] b_bits, int width,
+                                           bit [2:0] rm);
+    fp_result_t b = fp_widen(b_bits, width);
+    return with_flags(fp_sub(a_wide, b.value, 2 * width, rm), b.flags);
+  endfunction
+
+  function automatic fp_result_t fp_wmul(bit [63:0] a_bits, bit [63:0] b_bits, int width,
+                                         bit [2:0] rm);
+    fp_result_t a = fp_widen(a_bits, width);
+    fp_result_t b = fp_widen(b_bits, width);
+    return with_flags(fp_mul(a.value, b.value, 2 * width, rm), a.flags | b.flags);
+  endfunction
+
+  function automatic bit [63:0] negate(bit [63:0] bits, int width, bit enable);
+    return enable ? bits ^ (64'd1 << (width - 1)) : bits;
+  endfunction
+
+  // (+-a * b) +- c; the negations flip operand signs as the RISC-V fnmadd forms do
+  function automatic fp_result_t fp_muladd(bit [63:0] a_bits, bit [63:0] b_bits, bit [63:0] c_bits,
+                                           int width, bit [2:0] rm, bit negate_product,
+                                           bit negate_addend);
+    return fp_fma(
+        negate(
+            a_bits, width, negate_product
+        ),
+        b_bits,
+        negate(
+            c_bits, width, negate_addend
+        ),
+        width,
+        rm
+    );
+  endfunction
+
+  function automatic fp_result_t fp_wmuladd(bit [63:0] a_bits, bit [63:0] b_bits, bit [63:0] c_wide,
+                                            int width, bit [2:0] rm, bit negate_product,
+                                            bit negate_addend);
+    fp_result_t a = fp_widen(a_bits, width);
+    fp_result_t b = fp_widen(b_bits, width);
+    return with_flags(
+        fp_muladd(
+            a.value, b.value, c_wide, 2 * width, rm, negate_product, negate_addend
+        ),
+        a.flags | b.flags
+    );
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Compares, min and max, sign injection, classify
+
+  // -1, 0 or 1 for a < b, a == b, a > b; both operands must be ordered
+  function automatic int order(bit [63:0] a_bits, bit [63:0] b_bits, int width);
+    fp_num_t a = unpack(a_bits, width);
+    fp_num_t b = unpack(b_bits, width);
+    bit [63:0] a_mag = a_bits & ~(~64'd0 << (width - 1));
+    bit [63:0] b_mag = b_bits & ~(~64'd0 << (width - 1));
+    if (a.zero && b.zero) return 0;
+    if (a.sign != b.sign) return a.sign ? -1 : 1;
+    if (a_mag == b_mag) return 0;
+    return ((a_mag < b_mag) ^ a.sign) ? -1 : 1;
+  endfunction
+
+  function automatic bit either_nan(bit [63:0] a_bits, bit [63:0] b_bits, int width);
+    return unpack(a_bits, width).nan || unpack(b_bits, width).nan;
+  endfunction
+
+  function automatic bit either_snan(bit [63:0] a_bits, bit [63:0] b_bits, int width);
+    return unpack(a_bits, width).snan || unpack(b_bits, width).snan;
+  endfunction
+
+  // Quiet compares raise NV on signaling NaNs only
+  function automatic fp_result_t fp_eq(bit [63:0] a_bits, bit [63:0] b_bits, int width);
+    bit [4:0] flags = either_snan(a_bits, b_bits, width) ? FLAG_NV : 5'd0;
+    if (either_nan(a_bits, b_bits, width)) return result(64'd0, flags);
+    return result(64'(order(a_bits, b_bits, width) == 0), flags);
+  endfunction
+
+  function automatic fp_result_t fp_ne(bit [63:0] a_bits, bit [63:0] b_bits, int width);
+    fp_result_t r = fp_eq(a_bits, b_bits, width);
+    r.value = 64'(!r.value[0]);
+    return r;
+  endfunction
+
+  // Ordering compares raise NV on any NaN
+  function automatic fp_result_t fp_lt(bit [63:0] a_bits, bit [63:0] b_bits, int width);
+    if (either_nan(a_bits, b_bits, width)) return result(64'd0, FLAG_NV);
+    return result(64'(order(a_bits, b_bits, width) < 0), 5'd0);
+  endfunction
+
+  function automatic fp_result_t fp_le(bit [63:0] a_bits, bit [63:0] b_bits, int width);
+    if (either_nan(a_bits, b_bits, width)) return result(64'd0, FLAG_NV);
+    return result(64'(order(a_bits, b_bits, width) <= 0), 5'd0);
+  endfunction
+
+  function automatic fp_result_t fp_gt(bit [63:0] a_bits, bit [63:0] b_bits, int width);
+    return fp_lt(b_bits, a_bits, width);
+  endfunction
+
+  function automatic fp_result_t fp_ge(bit [63:0] a_bits, bit [63:0] b_bits, int width);
+    return fp_le(b_bits, a_bits, width);
+  endfunction
+
+  // minimumNumber and maximumNumber: a single NaN operand gives the other one,
+  // two NaNs the canonical NaN, and -0 orders below +0
+  function automatic fp_result_t min_max(bit [63:0] a_bits, bit [63:0] b_bits, int width,
+                                         bit want_max);
+    fp_num_t a = unpack(a_bits, width);
+    fp_num_t b = unpack(b_bits, width);
+    bit [63:0] mask = width >= 64 ? ~64'd0 : ~(~64'd0 << width);
+    bit [4:0] flags = (a.snan || b.snan) ? FLAG_NV : 5'd0;
+    int a_order;
+    if (a.nan && b.nan) return result(canonical_nan(width), flags);
+    if (a.nan) return result(b_bits & mask, flags);
+    if (b.nan) return result(a_bits & mask, flags);
+    a_order = order(a_bits, b_bits, width);
+    if (a_order == 0 && a.zero) a_order = a.sign == b.sign ? 0 : (a.sign ? -1 : 1);
+    if (want_max) return result(((a_order >= 0) ? a_bits : b_bits) & mask, flags);
+    return result(((a_order <= 0) ? a_bits : b_bits) & mask, flags);
+  endfunction
+
+  function automatic fp_result_t fp_min(bit [63:0] a_bits, bit [63:0] b_bits, int width);
+    return min_max(a_bits, b_bits, width, 1'b0);
+  endfunction
+
+  function automatic fp_result_t fp_max(bit [63:0] a_bits, bit [63:0] b_bits, int width);
+    return min_max(a_bits, b_bits, width, 1'b1);
+  endfunction
+
+  // Magnitude of a, sign from b
+  function automatic fp_result_t fp_sgnj(bit [63:0] a_bits, bit [63:0] b_bits, int width);
+    bit [63:0] magnitude = a_bits & ~(~64'd0 << (width - 1));
+    return result(magnitude | (64'(b_bits[width-1]) << (width - 1)), 5'd0);
+  endfunction
+
+  function automatic fp_result_t fp_sgnjn(bit [63:0] a_bits, bit [63:0] b_bits, int width);
+    return fp_sgnj(a_bits, ~b_bits, width);
+  endfunction
+
+  function automatic fp_result_t fp_sgnjx(bit [63:0] a_bits, bit [63:0] b_bits, int width);
+    return fp_sgnj(a_bits, a_bits ^ b_bits, width);
+  endfunction
+
+  // fclass mask: -inf, -normal, -subnormal, -0, +0, +subnormal, +normal, +inf, sNaN, qNaN
+  function automatic fp_result_t fp_class(bit [63:0] a_bits, int width);
+    fp_num_t a = unpack(a_bits, width);
+    bit subnormal = !a.zero && ((a_bits >> mant_bits(width)) & ~(~64'd0 << exp_bits(width))) == 0;
+    int index;
+    if (a.snan) index = 8;
+    else if (a.nan) index = 9;
+    else if (a.infinite) index = a.sign ? 0 : 7;
+    else if (a.zero) index = a.sign ? 3 : 4;
+    else if (subnormal) index = a.sign ? 2 : 5;
+    else index = a.sign ? 1 : 6;
+    return result(64'd1 << index, 5'd0);
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Reciprocal and reciprocal square-root estimates (RISC-V V specification,
+  // sections on vfrec7.v and vfrsqrt7.v)
+
+  // verilog_format: off
+  localparam byte unsigned REC7_TABLE[128] = '{
+      127, 125, 123, 121, 119, 117, 116, 114, 112, 110, 109, 107, 105, 104, 102, 100,
+      99, 97, 96, 94, 93, 91, 90, 88, 87, 85, 84, 83, 81, 80, 79, 77,
+      76, 75, 74, 72, 71, 70, 69, 68, 66, 65, 64, 63, 62, 61, 60, 59,
+      58, 57, 56, 55, 54, 53, 52, 51, 50, 49, 48, 47, 46, 45, 44, 43,
+      42, 41, 40, 40, 39, 38, 37, 36, 35, 35, 34, 33, 32, 31, 31, 30,
+      29, 28, 28, 27, 26, 25, 25, 24, 23, 23, 22, 21, 21, 20, 19, 19,
+      18, 17, 17, 16, 15, 15, 14, 14, 13, 12, 12, 11, 11, 10, 9, 9,
+      8, 8, 7, 7, 6, 5, 5, 4, 4, 3, 3, 2, 2, 1, 1, 0
+  };
+
+  localparam byte unsigned RSQRT7_TABLE[128] = '{
+      52, 51, 50, 48, 47, 46, 44, 43, 42, 41, 40, 39, 38, 36, 35, 34,
+      33, 32, 31, 30, 30, 29, 28, 27, 26, 25, 24, 23, 23, 22, 21, 20,
+      19, 19, 18, 17, 16, 16, 15, 14, 14, 13, 12, 12, 11, 10, 10, 9,
+      9, 8, 7, 7, 6, 6, 5, 4, 4, 3, 3, 2, 2, 1, 1, 0,
+      127, 125, 123, 121, 119, 118, 116, 114, 113, 111, 109, 108, 106, 105, 103, 102,
+      100, 99, 97, 96, 95, 93, 92, 91, 90, 88, 87, 86, 85, 84, 83, 82,
+      80, 79, 78, 77, 76, 75, 74, 73, 72, 71, 70, 70, 69, 68, 67, 66,
+      65, 64, 63, 63, 62, 61, 60, 59, 59, 58, 57, 56, 56, 55, 54, 53
+  };
+  // verilog_format: on
+
+  // Biased exponent and fraction of a nonzero finite value, subnormals
+  // normalized: the exponent goes to 0 minus the leading zeros and the
+  // fraction loses its leading one
+  function automatic void normalize(bit [63:0] a_bits, int width, output int exponent,
+                                    output bit [63:0] fraction);
+    int m = mant_bits(width);
+    exponent = int'((a_bits >> m) & ~(~64'd0 << exp_bits(width)));
+    fraction = a_bits & ~(~64'd0 << m);
+    if (exponent == 0) begin
+      while (!fraction[m-1]) begin
+        exponent--;
+        fraction = fraction << 1;
+      end
+      fraction = (fraction << 1) & ~(~64'd0 << m);
+    end
+  endfunction
+
+  function automatic fp_result_t fp_rec7(bit [63:0] a_bits, int width, bit [2:0] rm);
+    fp_num_t a = unpack(a_bits, width);
+    int m = mant_bits(width);
+    int bias = bias_of(width);
+    int exponent;
+    int out_exponent;
+    bit [63:0] fraction;
+    bit [63:0] out_fraction;
+
+    if (a.nan) return nan_result(a.snan, width);
+    if (a.infinite) return result(zero_of(a.sign, width), 5'd0);
+    if (a.zero) return result(infinity(a.sign, width), FLAG_DZ);
+
+    normalize(a_bits, width, exponent, fraction);
+    out_exponent = 2 * bias - 1 - exponent;
+
+    // Tiny subnormals overflow; the rounding mode picks infinity or the largest finite value
+    if (out_exponent > 2 * bias) begin
+      bit to_max = rm == RM_RTZ || (rm == RM_RDN && !a.sign) || (rm == RM_RUP && a.sign);
+      return result(
+          to_max ? max_finite(a.sign, width) : infinity(a.sign, width), FLAG_OF | FLAG_NX
+      );
+    end
+
+    out_fraction = 64'(REC7_TABLE[int'(fraction>>(m-7))]) << (m - 7);
+    if (out_exponent <= 0) begin
+      out_fraction = (out_fraction | (64'd1 << m)) >> (1 - out_exponent);
+      out_exponent = 0;
+    end
+    return result(pack(a.sign, out_exponent, out_fraction, width), 5'd0);
+  endfunction
+
+  function automatic fp_result_t fp_rsqrt7(bit [63:0] a_bits, int width);
+    fp_num_t a = unpack(a_bits, width);
+    int m = mant_bits(width);
+    int bias = bias_of(width);
+    int exponent;
+    int index;
+    bit [63:0] fraction;
+
+    if (a.nan) return nan_result(a.snan, width);
+    if (a.zero) return result(infinity(a.sign, width), FLAG_DZ);
+    if (a.sign) return nan_result(1'b1, width);
+    if (a.infinite) return result(zero_of(1'b0, width), 5'd0);
+
+    normalize(a_bits, width, exponent, fraction);
+    index = ((exponent & 1) << 6) | int'(fraction >> (m - 6));
+    return result(
+        pack(1'b0, (3 * bias - 1 - exponent) / 2, 64'(RSQRT7_TABLE[index]) << (m - 7), width), 5'd0
+    );
+  endfunction
+
+  // ------------------------------------------------------------------
+  // One element of an FMA or FP divide unit operation. vs1 is the vs1
+  // element or the scalar operand, vd the old destination element. sew is
+  // vtype.SEW; wide operands and results are 2 * sew.
+
+  function automatic fp_result_t fma_element(fma_op_e op, bit [63:0] vs2, bit [63:0] vs1,
+                                             bit [63:0] vd, int sew, bit [2:0] rm);
+    case (op)
+      mvu_pkg::FMA_ADD:    return fp_add(vs2, vs1, sew, rm);
+      mvu_pkg::FMA_SUB:    return fp_sub(vs2, vs1, sew, rm);
+      mvu_pkg::FMA_RSUB:   return fp_sub(vs1, vs2, sew, rm);
+      mvu_pkg::FMA_MUL:    return fp_mul(vs2, vs1, sew, rm);
+      mvu_pkg::FMA_MACC:   return fp_muladd(vs1, vs2, vd, sew, rm, 1'b0, 1'b0);
+      mvu_pkg::FMA_NMACC:  return fp_muladd(vs1, vs2, vd, sew, rm, 1'b1, 1'b1);
+      mvu_pkg::FMA_MSAC:   return fp_muladd(vs1, vs2, vd, sew, rm, 1'b0, 1'b1);
+      mvu_pkg::FMA_NMSAC:  return fp_muladd(vs1, vs2, vd, sew, rm, 1'b1, 1'b0);
+      mvu_pkg::FMA_MADD:   return fp_muladd(vs1, vd, vs2, sew, rm, 1'b0, 1'b0);
+      mvu_pkg::FMA_NMADD:  return fp_muladd(vs1, vd, vs2, sew, rm, 1'b1, 1'b1);
+      mvu_pkg::FMA_MSUB:   return fp_muladd(vs1, vd, vs2, sew, rm, 1'b0, 1'b1);
+      mvu_pkg::FMA_NMSUB:  return fp_muladd(vs1, vd, vs2, sew, rm, 1'b1, 1'b0);
+      mvu_pkg::FMA_WADD:   return fp_wadd(vs2, vs1, sew, rm);
+      mvu_pkg::FMA_WSUB:   return fp_wsub(vs2, vs1, sew, rm);
+      mvu_pkg::FMA_WADDW:  return fp_wadd_w(vs2, vs1, sew, rm);
+      mvu_pkg::FMA_WSUBW:  return fp_wsub_w(vs2, vs1, sew, rm);
+      mvu_pkg::FMA_WMUL:   return fp_wmul(vs2, vs1, sew, rm);
+      mvu_pkg::FMA_WMACC:  return fp_wmuladd(vs1, vs2, vd, sew, rm, 1'b0, 1'b0);
+      mvu_pkg::FMA_WNMACC: return fp_wmuladd(vs1, vs2, vd, sew, rm, 1'b1, 1'b1);
+      mvu_pkg::FMA_WMSAC:  return fp_wmuladd(vs1, vs2, vd, sew, rm, 1'b0, 1'b1);
+      mvu_pkg::FMA_WNMSAC: return fp_wmuladd(vs1, vs2, vd, sew, rm, 1'b1, 1'b0);
+      default:             return result(64'd0, 5'd0);
+    endcase
+  endfunction
+
+  function automatic fp_result_t fdiv_element(fdiv_op_e op, bit [63:0] vs2, bit [63:0] vs1, int sew,
+                                              bit [2:0] rm);
+    int wide = 2 * sew;
+    case (op)
+      mvu_pkg::FDIV_DIV:           return fp_div(vs2, vs1, sew, rm);
+      mvu_pkg::FDIV_RDIV:          return fp_div(vs1, vs2, sew, rm);
+      mvu_pkg::FDIV_SQRT:          return fp_sqrt(vs2, sew, rm);
+      mvu_pkg::FDIV_REC7:          return fp_rec7(vs2, sew, rm);
+      mvu_pkg::FDIV_RSQRT7:        return fp_rsqrt7(vs2, sew);
+      mvu_pkg::FDIV_MIN:           return fp_min(vs2, vs1, sew);
+      mvu_pkg::FDIV_MAX:           return fp_max(vs2, vs1, sew);
+      mvu_pkg::FDIV_SGNJ:          return fp_sgnj(vs2, vs1, sew);
+      mvu_pkg::FDIV_SGNJN:         return fp_sgnjn(vs2, vs1, sew);
+      mvu_pkg::FDIV_SGNJX:         return fp_sgnjx(vs2, vs1, sew);
+      mvu_pkg::FDIV_MFEQ:          return fp_eq(vs2, vs1, sew);
+      mvu_pkg::FDIV_MFNE:          return fp_ne(vs2, vs1, sew);
+      mvu_pkg::FDIV_MFLT:          return fp_lt(vs2, vs1, sew);
+      mvu_pkg::FDIV_MFLE:          return fp_le(vs2, vs1, sew);
+      mvu_pkg::FDIV_MFGT:          return fp_gt(vs2, vs1, sew);
+      mvu_pkg::FDIV_MFGE:          return fp_ge(vs2, vs1, sew);
+      mvu_pkg::FDIV_CLASS:         return fp_class(vs2, sew);
+      mvu_pkg::FDIV_CVT_XU_F:      return fp_to_int(vs2, sew, sew, 1'b0, rm);
+      mvu_pkg::FDIV_CVT_X_F:       return fp_to_int(vs2, sew, sew, 1'b1, rm);
+      mvu_pkg::FDIV_CVT_RTZ_XU_F:  return fp_to_int(vs2, sew, sew, 1'b0, RM_RTZ);
+      mvu_pkg::FDIV_CVT_RTZ_X_F:   return fp_to_int(vs2, sew, sew, 1'b1, RM_RTZ);
+      mvu_pkg::FDIV_CVT_F_XU:      return int_to_fp(vs2, sew, 1'b0, sew, rm);
+      mvu_pkg::FDIV_CVT_F_X:       return int_to_fp(vs2, sew, 1'b1, sew, rm);
+      mvu_pkg::FDIV_WCVT_XU_F:     return fp_to_int(vs2, sew, wide, 1'b0, rm);
+      mvu_pkg::FDIV_WCVT_X_F:      return fp_to_int(vs2, sew, wide, 1'b1, rm);
+      mvu_pkg::FDIV_WCVT_RTZ_XU_F: return fp_to_int(vs2, sew, wide, 1'b0, RM_RTZ);
+      mvu_pkg::FDIV_WCVT_RTZ_X_F:  return fp_to_int(vs2, sew, wide, 1'b1, RM_RTZ);
+      mvu_pkg::FDIV_WCVT_F_XU:     return int_to_fp(vs2, sew, 1'b0, wide, rm);
+      mvu_pkg::FDIV_WCVT_F_X:      return int_to_fp(vs2, sew, 1'b1, wide, rm);
+      mvu_pkg::FDIV_WCVT_F_F:      return fp_to_fp(vs2, sew, wide, rm);
+      mvu_pkg::FDIV_NCVT_XU_F:     return fp_to_int(vs2, wide, sew, 1'b0, rm);
+      mvu_pkg::FDIV_NCVT_X_F:      return fp_to_int(vs2, wide, sew, 1'b1, rm);
+      mvu_pkg::FDIV_NCVT_RTZ_XU_F: return fp_to_int(vs2, wide, sew, 1'b0, RM_RTZ);
+      mvu_pkg::FDIV_NCVT_RTZ_X_F:  return fp_to_int(vs2, wide, sew, 1'b1, RM_RTZ);
+      mvu_pkg::FDIV_NCVT_F_XU:     return int_to_fp(vs2, wide, 1'b0, sew, rm);
+      mvu_pkg::FDIV_NCVT_F_X:      return int_to_fp(vs2, wide, 1'b1, sew, rm);
+      mvu_pkg::FDIV_NCVT_F_F:      return fp_to_fp(vs2, wide, sew, rm);
+      mvu_pkg::FDIV_NCVT_ROD_F_F:  return fp_to_fp(vs2, wide, sew, RM_ODD);
+      default:                     return result(64'd0, 5'd0);
+    endcase
   endfunction
 
 endpackage

@@ -170,6 +170,14 @@ package mvu_ref_pkg;
     bit [1:0] vxrm;
     bit vxsat;
 
+    // Units and modes taken as built. A test of a unit that is not wired in
+    // yet sets these, so the model predicts real results and the test fails
+    // until the block answers them.
+    bit [NUM_UNITS-1:0] built = UNITS_BUILT;
+
+    // Fixed point in the integer ALU arrives with the multiply unit
+    bit fixed_point_built = UNITS_BUILT[UNIT_IMUL];
+
     ref_page_t pages[bit [VPN_W-1:0]];
     byte unsigned mem[bit [PADDR_W-1:0]];
 
@@ -189,7 +197,7 @@ package mvu_ref_pkg;
 
     function bit unit_built(unit_e u);
       if (u == UNIT_NONE) return 1'b1;
-      return UNITS_BUILT[int'(u)];
+      return built[int'(u)];
     endfunction
 
     // ------------------------------------------------------------------
@@ -878,7 +886,7 @@ package mvu_ref_pkg;
       if (!unit_built(d.unit)) return 1;
 
       // fixed point in the integer ALU
-      if (d.fixed) return 1;
+      if (d.fixed && d.unit == UNIT_IALU && !fixed_point_built) return 1;
 
       // strided, indexed and segment accesses
       if (d.kind == KIND_LOAD || d.kind == KIND_STORE) begin
@@ -908,6 +916,9 @@ package mvu_ref_pkg;
           if (!legal_arith(d, req.frm) || not_built(d)) return illegal(req);
           case (d.unit)
             UNIT_IALU: resp = exec_ialu(d, req);
+            UNIT_IMUL: resp = exec_imul(d, req);
+            UNIT_FMA:  resp = exec_fma(d, req);
+            UNIT_FDIV: resp = exec_fdiv(d, req);
             default: begin
               $error("mvu_ref: no model for unit %s of instruction %08x", d.unit.name(), req.insn);
               return illegal(req);
@@ -1107,6 +1118,8 @@ package mvu_ref_pkg;
       int sew = cur_sew();
       ialu_op_e op = ialu_op_e'(d.op);
       bit [63:0] scalar;
+      bit saturated = 1'b0;
+      ref_resp_t resp;
 
       case (d.opnd)
         OPND_XREG: scalar = req.rs1 & width_mask(sew);
@@ -1159,7 +1172,8 @@ package mvu_ref_pkg;
             if (!active(d, i)) continue;
             b = d.opnd == OPND_VEC ? read_elem(d.vs1, i, sew) : scalar;
             a = read_elem(d.vs2, i, sew);
-            write_elem(d.vd, i, sew, alu(op, a, b, sew));
+            if (d.fixed) write_elem(d.vd, i, sew, fixed_alu(op, a, b, sew, saturated));
+            else write_elem(d.vd, i, sew, alu(op, a, b, sew));
           end
 
           FORM_DSS, FORM_DDS: begin
@@ -1184,6 +1198,10 @@ package mvu_ref_pkg;
             b = d.opnd == OPND_VEC ? read_elem(d.vs1, i, sew) : scalar;
             a = read_elem(d.vs2, i, 2 * sew);
             shift = int'(b & 64'(2 * sew - 1));
+            if (op == IALU_NCLIP || op == IALU_NCLIPU) begin
+              write_elem(d.vd, i, sew, narrow_clip(op == IALU_NCLIP, a, shift, sew, saturated));
+              continue;
+            end
             if (op == IALU_NSRA) a = 64'($signed(sext(a, 2 * sew)) >>> shift);
             else a = a >> shift;
             write_elem(d.vd, i, sew, a & width_mask(sew));
@@ -1201,7 +1219,10 @@ package mvu_ref_pkg;
         endcase
       end
       vstart = '0;
-      return retire('0);
+      resp = retire('0);
+      resp.vxsat = saturated;
+      vxsat |= saturated;
+      return resp;
     endfunction
 
     function bit [63:0] alu(ialu_op_e op, bit [63:0] a, bit [63:0] b, int sew);
@@ -1241,6 +1262,236 @@ package mvu_ref_pkg;
         IALU_MSGTU: return a > b;
         default: return signed_a > signed_b;
       endcase
+    endfunction
+
+    // ------------------------------------------------------------------
+    // Fixed point
+
+    // Rounding increment for a right shift of value by shift bits under vxrm
+    function bit round_bit(bit [127:0] value, int shift);
+      bit [127:0] below;
+      if (shift <= 0) return 1'b0;
+      below = value & ~(~128'd0 << (shift - 1));
+      case (vxrm)
+        2'd0: return value[shift-1];
+        2'd1: return value[shift-1] && (below != 0 || value[shift]);
+        2'd2: return 1'b0;
+        default: return !value[shift] && (value[shift-1] || below != 0);
+      endcase
+    endfunction
+
+    function bit [127:0] shift_round(bit [127:0] value, int shift, bit arithmetic);
+      bit [127:0] shifted;
+      if (shift <= 0) return value;
+      if (arithmetic) shifted = 128'($signed(value) >>> shift);
+      else shifted = value >> shift;
+      return shifted + 128'(round_bit(value, shift));
+    endfunction
+
+    function bit [127:0] sext128(bit [63:0] value, int width);
+      bit [127:0] wide = 128'(value & width_mask(width));
+      if (value[width-1]) wide |= ~128'd0 << width;
+      return wide;
+    endfunction
+
+    // Clamp a signed 128-bit value to a signed or unsigned field of width bits
+    function bit [63:0] clamp(bit [127:0] value, int width, bit is_signed, inout bit saturated);
+      longint unsigned umax = width_mask(width);
+      bit [127:0] high = is_signed ? 128'(umax >> 1) : 128'(umax);
+      bit [127:0] low = is_signed ? ~128'(umax >> 1) : 128'd0;
+      if ($signed(value) > $signed(high)) begin
+        saturated = 1'b1;
+        return high[63:0];
+      end
+      if ($signed(value) < $signed(low)) begin
+        saturated = 1'b1;
+        return low[63:0] & width_mask(width);
+      end
+      return value[63:0] & width_mask(width);
+    endfunction
+
+    function bit [63:0] fixed_alu(ialu_op_e op, bit [63:0] a, bit [63:0] b, int sew,
+                                  inout bit saturated);
+      bit [127:0] ua = 128'(a & width_mask(sew));
+      bit [127:0] ub = 128'(b & width_mask(sew));
+      bit [127:0] sa = sext128(a, sew);
+      bit [127:0] sb = sext128(b, sew);
+      int shift = int'(b & 64'(sew - 1));
+      bit [127:0] result;
+      case (op)
+        IALU_SADDU: return clamp(ua + ub, sew, 1'b0, saturated);
+        IALU_SADD: return clamp(sa + sb, sew, 1'b1, saturated);
+        IALU_SSUBU: return clamp(ua - ub, sew, 1'b0, saturated);
+        IALU_SSUB: return clamp(sa - sb, sew, 1'b1, saturated);
+        IALU_AADDU: result = shift_round(ua + ub, 1, 1'b0);
+        IALU_AADD: result = shift_round(sa + sb, 1, 1'b1);
+        IALU_ASUBU: result = shift_round(ua - ub, 1, 1'b1);
+        IALU_ASUB: result = shift_round(sa - sb, 1, 1'b1);
+        IALU_SSRL: result = shift_round(ua, shift, 1'b0);
+        default: result = shift_round(sa, shift, 1'b1);
+      endcase
+      return result[63:0] & width_mask(sew);
+    endfunction
+
+    // vnclip and vnclipu: a holds the 2 * SEW source
+    function bit [63:0] narrow_clip(bit is_signed, bit [63:0] a, int shift, int sew,
+                                    inout bit saturated);
+      bit [127:0] source = is_signed ? sext128(a, 2 * sew) : 128'(a & width_mask(2 * sew));
+      return clamp(shift_round(source, shift, is_signed), sew, is_signed, saturated);
+    endfunction
+
+    // ------------------------------------------------------------------
+    // Integer multiply and divide
+
+    function ref_resp_t exec_imul(ref_insn_t d, issue_req_t req);
+      int sew = cur_sew();
+      imul_op_e op = imul_op_e'(d.op);
+      bit [63:0] scalar = req.rs1 & width_mask(sew);
+      bit saturated = 1'b0;
+      ref_resp_t resp;
+
+      for (int i = 0; i < int'(vl); i++) begin
+        bit [63:0] a;
+        bit [63:0] b;
+        if (!active(d, i)) continue;
+        b = d.opnd == OPND_VEC ? read_elem(d.vs1, i, sew) : scalar;
+        a = read_elem(d.vs2, i, sew);
+        if (d.form == FORM_DSS)
+          write_elem(d.vd, i, 2 * sew, wide_multiply(op, a, b, read_elem(d.vd, i, 2 * sew), sew));
+        else
+          write_elem(d.vd, i, sew, multiply(op, a, b, read_elem(d.vd, i, sew), sew, saturated));
+      end
+      vstart = '0;
+      resp = retire('0);
+      resp.vxsat = saturated;
+      vxsat |= saturated;
+      return resp;
+    endfunction
+
+    // a is vs2, b is vs1 or the scalar, c the old destination
+    function bit [63:0] multiply(imul_op_e op, bit [63:0] a, bit [63:0] b, bit [63:0] c, int sew,
+                                 inout bit saturated);
+      bit [127:0] ua = 128'(a & width_mask(sew));
+      bit [127:0] ub = 128'(b & width_mask(sew));
+      bit [127:0] sa = sext128(a, sew);
+      bit [127:0] sb = sext128(b, sew);
+      bit [127:0] product;
+      longint signed_a = $signed(sext(a, sew));
+      longint signed_b = $signed(sext(b, sew));
+      bit [63:0] result;
+      case (op)
+        IMUL_MUL: result = a * b;
+        IMUL_MULH: begin
+          product = sa * sb;
+          result = 64'(product >> sew);
+        end
+        IMUL_MULHU: begin
+          product = ua * ub;
+          result = 64'(product >> sew);
+        end
+        IMUL_MULHSU: begin
+          product = sa * ub;
+          result = 64'(product >> sew);
+        end
+        IMUL_DIVU: result = ub == 0 ? ~64'd0 : 64'(ua / ub);
+        IMUL_REMU: result = ub == 0 ? a : 64'(ua % ub);
+        IMUL_DIV: begin
+          if (ub == 0) result = ~64'd0;
+          else if (signed_b == -1 && ua == (128'd1 << (sew - 1))) result = a;
+          else result = 64'(signed_a / signed_b);
+        end
+        IMUL_REM: begin
+          if (ub == 0) result = a;
+          else if (signed_b == -1) result = 64'd0;
+          else result = 64'(signed_a % signed_b);
+        end
+        IMUL_MACC: result = b * a + c;
+        IMUL_NMSAC: result = c - b * a;
+        IMUL_MADD: result = b * c + a;
+        IMUL_NMSUB: result = a - b * c;
+        default: begin
+          // vsmul: only -1.0 * -1.0 overflows
+          product = shift_round(sa * sb, sew - 1, 1'b1);
+          return clamp(product, sew, 1'b1, saturated);
+        end
+      endcase
+      return result & width_mask(sew);
+    endfunction
+
+    function bit [63:0] wide_multiply(imul_op_e op, bit [63:0] a, bit [63:0] b, bit [63:0] c,
+                                      int sew);
+      bit [127:0] ua = 128'(a & width_mask(sew));
+      bit [127:0] ub = 128'(b & width_mask(sew));
+      bit [127:0] sa = sext128(a, sew);
+      bit [127:0] sb = sext128(b, sew);
+      bit [127:0] product;
+      case (op)
+        IMUL_WMULU, IMUL_WMACCU: product = ua * ub;
+        IMUL_WMUL, IMUL_WMACC: product = sa * sb;
+        IMUL_WMULSU: product = sa * ub;
+        IMUL_WMACCSU: product = ua * sb;
+        default: product = sa * ub;
+      endcase
+      if (op inside {IMUL_WMACCU, IMUL_WMACC, IMUL_WMACCSU, IMUL_WMACCUS})
+        product = product + 128'(c);
+      return product[63:0] & width_mask(2 * sew);
+    endfunction
+
+    // ------------------------------------------------------------------
+    // Floating point. The element functions of mvu_ref_fp_pkg pick the
+    // source and result widths of each operation, we only read and write the
+    // elements at those widths.
+
+    function ref_resp_t exec_fma(ref_insn_t d, issue_req_t req);
+      int sew = cur_sew();
+      int width = d.form == FORM_SSS ? sew : 2 * sew;
+      bit [63:0] scalar = fp_scalar(req.rs1, sew);
+      bit [4:0] flags = '0;
+      ref_resp_t resp;
+
+      for (int i = 0; i < int'(vl); i++) begin
+        bit [63:0] a;
+        bit [63:0] b;
+        bit [63:0] c;
+        mvu_ref_fp_pkg::fp_result_t r;
+        if (!active(d, i)) continue;
+        b = d.opnd == OPND_VEC ? read_elem(d.vs1, i, sew) : scalar;
+        a = read_elem(d.vs2, i, d.form == FORM_DDS ? width : sew);
+        c = read_elem(d.vd, i, width);
+        r = mvu_ref_fp_pkg::fma_element(fma_op_e'(d.op), a, b, c, sew, req.frm);
+        flags |= r.flags;
+        write_elem(d.vd, i, width, r.value & width_mask(width));
+      end
+      vstart = '0;
+      resp = retire('0);
+      resp.fflags = flags;
+      return resp;
+    endfunction
+
+    function ref_resp_t exec_fdiv(ref_insn_t d, issue_req_t req);
+      int sew = cur_sew();
+      int source = d.form == FORM_SDS ? 2 * sew : sew;
+      int target = d.form == FORM_DSS ? 2 * sew : sew;
+      bit [63:0] scalar = fp_scalar(req.rs1, sew);
+      bit [4:0] flags = '0;
+      ref_resp_t resp;
+
+      for (int i = 0; i < int'(vl); i++) begin
+        bit [63:0] a;
+        bit [63:0] b;
+        mvu_ref_fp_pkg::fp_result_t r;
+        if (!active(d, i)) continue;
+        b = d.opnd == OPND_VEC ? read_elem(d.vs1, i, sew) : scalar;
+        a = read_elem(d.vs2, i, source);
+        r = mvu_ref_fp_pkg::fdiv_element(fdiv_op_e'(d.op), a, b, sew, req.frm);
+        flags |= r.flags;
+        if (d.form == FORM_MSS) write_mask_bit(d.vd, i, r.value[0]);
+        else write_elem(d.vd, i, target, r.value & width_mask(target));
+      end
+      vstart = '0;
+      resp = retire('0);
+      resp.fflags = flags;
+      return resp;
     endfunction
 
   endclass

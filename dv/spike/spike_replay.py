@@ -8,9 +8,11 @@ followed by what Spike logged for it:
   I <insn> <rs1> <rs2> <frm>    instruction to issue, hex fields
   V <reg> <value>               vector register written, VLEN bits
   C <csr> <value>               vector CSR written (number in hex)
-  X <value>                     scalar result (rd of vset*, csrr, vmv.x.s)
+  X <value>                     scalar result (rd of vset*, csrr, vmv.x.s, vfmv.f.s)
   W <addr> <bytes> <value>      memory written by a vector store
   S <addr> <bytes> <value>      memory written by a scalar store
+  F <before> <after> <logged>   fflags around the instruction; Spike writes
+                                fflags (logged 1) exactly when it raised a flag
 """
 
 import argparse
@@ -64,6 +66,7 @@ def convert(log, out):
     xregs = [0] * 32
     fregs = [0] * 32
     frm = 0
+    fflags = 0
     count = 0
     for line in log:
         match = LINE.match(line.strip())
@@ -81,6 +84,8 @@ def convert(log, out):
             rs1_value = fregs[rs1] if opfvf else xregs[rs1]
             out.write(f"I {insn:08x} {rs1_value:016x} {xregs[rs2]:016x} {frm:x}\n")
             count += 1
+        before = fflags
+        logged = 0
 
         for effect in effects:
             kind = effect[0]
@@ -91,20 +96,29 @@ def convert(log, out):
                 if vector:
                     out.write(f"X {value:016x}\n")
             elif kind == "f":
-                fregs[effect[1]] = int(effect[2], 16)
+                value = int(effect[2], 16)
+                fregs[effect[1]] = value
+                if vector:
+                    out.write(f"X {value:016x}\n")
             elif kind == "v" and vector:
                 out.write(f"V {effect[1]} {effect[2]}\n")
             elif kind == "c":
                 number, value = effect[1], effect[2]
-                if number == 0x002:
+                if number == 0x001:
+                    fflags = value & 0x1F
+                    logged = 1
+                elif number == 0x002:
                     frm = value & 7
                 elif number == 0x003:
                     frm = (value >> 5) & 7
+                    fflags = value & 0x1F
                 elif vector and number in VECTOR_CSRS:
                     out.write(f"C {number:03x} {value:016x}\n")
             elif kind == "mem":
                 _, addr, size, value = effect
                 out.write(f"{'W' if vector else 'S'} {addr:012x} {size} {value:016x}\n")
+        if vector:
+            out.write(f"F {before:x} {fflags:x} {logged}\n")
     return count
 
 

@@ -140,6 +140,40 @@ package mvu_tb_pkg;
   localparam bit [5:0] F6_VWXUNARY0 = 6'b010000;
   localparam bit [5:0] F6_VMUL = 6'b100101;
 
+  // Multiply and divide (OPMVV / OPMVX)
+  localparam bit [5:0] F6_VDIVU = 6'b100000;
+  localparam bit [5:0] F6_VDIV = 6'b100001;
+  localparam bit [5:0] F6_VREMU = 6'b100010;
+  localparam bit [5:0] F6_VREM = 6'b100011;
+  localparam bit [5:0] F6_VMULHU = 6'b100100;
+  localparam bit [5:0] F6_VMULHSU = 6'b100110;
+  localparam bit [5:0] F6_VMULH = 6'b100111;
+  localparam bit [5:0] F6_VMADD = 6'b101001;
+  localparam bit [5:0] F6_VNMSUB = 6'b101011;
+  localparam bit [5:0] F6_VMACC = 6'b101101;
+  localparam bit [5:0] F6_VNMSAC = 6'b101111;
+  localparam bit [5:0] F6_VWMULU = 6'b111000;
+  localparam bit [5:0] F6_VWMULSU = 6'b111010;
+  localparam bit [5:0] F6_VWMUL = 6'b111011;
+  localparam bit [5:0] F6_VWMACCU = 6'b111100;
+  localparam bit [5:0] F6_VWMACC = 6'b111101;
+  localparam bit [5:0] F6_VWMACCUS = 6'b111110;
+  localparam bit [5:0] F6_VWMACCSU = 6'b111111;
+
+  // Fixed point: OPIVV / OPIVX / OPIVI, the averages in OPMVV / OPMVX
+  localparam bit [5:0] F6_VSADD = 6'b100001;
+  localparam bit [5:0] F6_VSSUBU = 6'b100010;
+  localparam bit [5:0] F6_VSSUB = 6'b100011;
+  localparam bit [5:0] F6_VSMUL = 6'b100111;
+  localparam bit [5:0] F6_VSSRL = 6'b101010;
+  localparam bit [5:0] F6_VSSRA = 6'b101011;
+  localparam bit [5:0] F6_VNCLIPU = 6'b101110;
+  localparam bit [5:0] F6_VNCLIP = 6'b101111;
+  localparam bit [5:0] F6_VAADDU = 6'b001000;
+  localparam bit [5:0] F6_VAADD = 6'b001001;
+  localparam bit [5:0] F6_VASUBU = 6'b001010;
+  localparam bit [5:0] F6_VASUB = 6'b001011;
+
   // Memory lumop / sumop
   localparam bit [4:0] LUMOP_UNIT = 5'b00000;
   localparam bit [4:0] LUMOP_WHOLE = 5'b01000;
@@ -460,6 +494,13 @@ package mvu_tb_pkg;
     int        kill_after_index = -1;
     int        kill_after_delay;
     int        kill_after_fault = -1;
+
+    // Program item the core presents from the cycle after its next kill_i
+    // and keeps up until accepted; the instructions that kill flushes are
+    // dropped, as when a handler does not return
+    int        offer_after_kill = -1;
+    longint    offer_accepted_cycle = -1;
+    longint    last_kill_done_cycle = -1;
     bit [VPN_W-1:0] fix_vpn[$];
     ref_page_t fix_page[$];
 

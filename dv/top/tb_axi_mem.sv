@@ -325,6 +325,27 @@ module tb_axi_mem
     end
   end
 
+  // Outstanding transactions by id, for the watchdog report
+  function automatic string waiting();
+    string text = "";
+    for (int id = 0; id < AXI_MAX_READS; id++) begin
+      foreach (reads[k]) begin
+        if (reads[k].id != AXI_ID_W'(id)) continue;
+        text = {text, $sformatf("read id %0d addr %h beat %0d of %0d due %0d; ", id,
+                                reads[k].addr, reads[k].beat, reads[k].beats, reads[k].due)};
+      end
+    end
+    if (aws.size() + wbursts.size() + wbeats.size() + writes.size() + int'(b_valid_q) > 0)
+      text = {text, $sformatf("write id 0: %0d bursts outstanding, %0d AW without data, %0d W beats and %0d W bursts without AW, %0d waiting for B, B valid %0d; ",
+                              writes_outstanding, aws.size(), wbeats.size(), wbursts.size(),
+                              writes.size(), b_valid_q)};
+    if (ar_valid_i && !ar_ready_q) text = {text, $sformatf("AR id %0d waiting for ready; ", ar_i.id)};
+    if (aw_valid_i && !aw_ready_q) text = {text, "AW waiting for ready; "};
+    if (w_valid_i && !w_ready_q) text = {text, "W waiting for ready; "};
+    if (text == "") return "none";
+    return text;
+  endfunction
+
   // Empty string when nothing is left in the memory
   function automatic string leftover();
     if (reads.size() == 0 && aws.size() == 0 && writes.size() == 0 && !b_valid_q &&

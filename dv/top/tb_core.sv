@@ -49,6 +49,7 @@ module tb_core
   bit         bus_irq_kill_done;
   bit         first_cycle;
   bit         cleared_vstart;
+  bit         offering;
   bit         trace = $test$plusargs("trace");
   bit         ignore_unused_fields = $test$plusargs("ignore_unused_fields");
   tb_rand     rng;
@@ -178,6 +179,7 @@ module tb_core
       inflight.delete();
     end
     if (issue_valid_q && issue_index_q < resume) resume = issue_index_q;
+    if (offering) resume = issue_index_q;
     if (trap_taken) resume = handle_trap();
     trap_taken = 1'b0;
     env.pc = resume;
@@ -249,6 +251,7 @@ module tb_core
       trap_taken = 1'b0;
       trap_taken_q <= 1'b0;
       bus_irq_kill_done = 1'b0;
+      offering = 1'b0;
       first_cycle = 1'b1;
       tag_q <= 8'd1;
 
@@ -288,6 +291,14 @@ module tb_core
 
       // Issue transfer, discarded in the cycle of a kill
       if (issue_valid_q && issue_ready_i) begin
+        if (offering && !killing) begin
+          if (env.cycle != env.last_kill_done_cycle + 1)
+            env.fail($sformatf("%s offered from the cycle after kill_i was accepted at cycle %0d, kill_done_o at %0d",
+                               item_text(issue_index_q), env.cycle, env.last_kill_done_cycle));
+          env.offer_accepted_cycle = env.cycle;
+          env.offer_after_kill = -1;
+          offering = 1'b0;
+        end
         if (!killing) begin
           inflight.push_back('{index: issue_index_q, req: issue_q, cycle: env.cycle});
           if (trace) env.note($sformatf("issue tag %0d %s", issue_q.tag, item_text(issue_index_q)));
@@ -308,8 +319,9 @@ module tb_core
         if (!kill_pending) env.fail("kill_done_o without a kill");
         kill_pending <= 1'b0;
         if (trace) env.note($sformatf("kill done, %0d flushed", inflight.size()));
+        env.last_kill_done_cycle = env.cycle;
         finish_kill();
-        next_valid = 1'b0;
+        if (!offering) next_valid = 1'b0;
       end
 
       // Kill: after a trap response, for an interrupt, or where a test asks
@@ -342,7 +354,20 @@ module tb_core
       end
       kill_q <= raise_kill;
       if (raise_kill && next_valid && rng.chance(50)) next_valid = 1'b0;
-      if (killing) next_valid = 1'b0;
+      if (killing) begin
+        next_valid = 1'b0;
+        if (env.offer_after_kill >= 0 && env.offer_after_kill < env.prog.size()) begin
+          next_valid = 1'b1;
+          next_index = env.offer_after_kill;
+          next_req.insn = env.prog[next_index].insn;
+          next_req.rs1 = env.prog[next_index].rs1;
+          next_req.rs2 = env.prog[next_index].rs2;
+          next_req.frm = env.prog[next_index].frm;
+          next_req.tag = tag_q;
+          tag_q <= tag_q + 1'b1;
+          offering = 1'b1;
+        end
+      end
 
       // Bus error interrupt clear, sometimes while a new error arrives
       clear_q <= 1'b0;
@@ -380,6 +405,23 @@ module tb_core
       trap_taken_q <= trap_taken;
     end
   end
+
+  // What the core still waits for, for the watchdog report
+  function automatic string waiting();
+    string text;
+    if (inflight.size() > 0)
+      text = $sformatf("%0d instructions without a response, oldest tag %0d accepted at cycle %0d: %s",
+                       inflight.size(), inflight[0].req.tag, inflight[0].cycle,
+                       item_text(inflight[0].index));
+    else text = "no instruction without a response";
+    if (issue_valid_q)
+      text = {text, $sformatf("; offered and not accepted: tag %0d %s", issue_q.tag,
+                              item_text(issue_index_q))};
+    if (kill_q || kill_pending) text = {text, "; kill raised, no kill_done_o yet"};
+    if (trap_taken) text = {text, $sformatf("; trap taken for %s, kill not finished",
+                                            item_text(trap_index))};
+    return text;
+  endfunction
 
   always @(negedge clk_i) if (env != null) env.done = env.pc >= env.prog.size() && drained();
 

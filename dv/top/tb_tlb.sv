@@ -99,4 +99,14 @@ module tb_tlb
     end
   end
 
+  function automatic string waiting();
+    string text = $sformatf("%0d accepted and not answered", pending.size());
+    foreach (pending[k])
+      text = {text, $sformatf("; id %0d vpn %h due at cycle %0d", pending[k].rsp.id,
+                              pending[k].vpn, pending[k].due)};
+    if (req_valid_i && !ready_q)
+      text = {text, $sformatf("; request id %0d vpn %h waiting for ready", req_i.id, req_i.vpn)};
+    return text;
+  endfunction
+
 endmodule

@@ -165,9 +165,68 @@ module tb_top
   always @(negedge clk) begin
     if (env != null) begin
       env.cycle++;
-      if (env.cycle - env.last_progress > longint'(env.watchdog_cycles))
+      if (!env.failed && env.cycle - env.last_progress > longint'(env.watchdog_cycles)) begin
+        report_waiting();
         env.fail($sformatf("watchdog: no progress for %0d cycles at program item %0d of %0d",
                            env.watchdog_cycles, env.pc, env.prog.size()));
+      end
+    end
+  end
+
+  // What is still outstanding when a run stalls
+  function automatic void report_waiting();
+    $display("waiting: core: %s", u_core.waiting());
+    $display("waiting: TLB: %s", u_tlb.waiting());
+    $display("waiting: AXI: %s", u_mem.waiting());
+    $display("waiting: idle_o %0d issue_valid %0d issue_ready %0d resp_valid %0d resp_ready %0d",
+             idle, issue_valid, issue_ready, resp_valid, resp_ready);
+  endfunction
+
+  // Chaining inside the block: the first bank write of a watched group
+  // (wr_done) to the first granted operand request of another slot that
+  // reads that group from the banks (vrf_rq). Sampled at the falling edge,
+  // where the handshakes of the coming rising edge are settled.
+  bit                    chain_armed;
+  logic [NUM_GROUPS-1:0] chain_watch;
+  longint                chain_clock;
+  longint                chain_write_at;
+  longint                chain_read_at;
+  int                    chain_slot;
+  int                    chain_group;
+
+  function automatic void arm_chain(logic [NUM_GROUPS-1:0] groups);
+    chain_watch = groups;
+    chain_write_at = -1;
+    chain_read_at = -1;
+    chain_armed = 1'b1;
+  endfunction
+
+  function automatic bit reads_group(op_req_t request, int group);
+    opnd_sel_t selects[3] = '{request.a, request.b, request.c};
+    foreach (selects[k])
+      if (selects[k].valid && selects[k].read && int'(selects[k].group) == group) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  always @(negedge clk) begin
+    chain_clock++;
+    if (chain_armed && rst_n) begin
+      if (chain_write_at >= 0 && chain_read_at < 0) begin
+        for (int q = 0; q < NUM_RQ; q++) begin
+          if (u_dut.vrf_rq_valid[q] && u_dut.vrf_rq_ready[q] &&
+              int'(u_dut.vrf_rq[q].slot) != chain_slot && reads_group(u_dut.vrf_rq[q], chain_group))
+            chain_read_at = chain_clock;
+        end
+      end
+      if (chain_write_at < 0) begin
+        for (int p = 0; p < NUM_WP; p++) begin
+          if (u_dut.wr_done[p].valid && chain_watch[u_dut.wr_done[p].group] && chain_write_at < 0) begin
+            chain_write_at = chain_clock;
+            chain_slot = int'(u_dut.wr_done[p].slot);
+            chain_group = int'(u_dut.wr_done[p].group);
+          end
+        end
+      end
     end
   end
 
@@ -175,6 +234,50 @@ module tb_top
   always @(negedge clk) begin
     if (env != null && rst_n && idle && u_mem.leftover() != "")
       env.fail($sformatf("idle_o high with AXI transactions outstanding: %s", u_mem.leftover()));
+  end
+
+  // Events around one watched program item, on one clock: its issue, the
+  // first TLB answer, the first AWVALID, kill_i, kill_done_o and its first
+  // response, with counts of TLB requests and AXI requests meanwhile
+  int     watch_index = -1;
+  longint watch_clock;
+  longint watch_issue_at;
+  longint watch_tlb_at;
+  longint watch_aw_at;
+  longint watch_kill_at;
+  longint watch_done_at;
+  longint watch_resp_at;
+  int     watch_tlb_requests;
+  int     watch_axi_requests;
+
+  function automatic void watch(int index);
+    watch_index = index;
+    watch_issue_at = -1;
+    watch_tlb_at = -1;
+    watch_aw_at = -1;
+    watch_kill_at = -1;
+    watch_done_at = -1;
+    watch_resp_at = -1;
+    watch_tlb_requests = 0;
+    watch_axi_requests = 0;
+  endfunction
+
+  always @(negedge clk) begin
+    watch_clock++;
+    if (watch_index >= 0 && rst_n) begin
+      if (issue_valid && issue_ready && !kill && u_core.issue_index_q == watch_index &&
+          watch_issue_at < 0)
+        watch_issue_at = watch_clock;
+      if (tlb_rsp_valid && watch_tlb_at < 0) watch_tlb_at = watch_clock;
+      if (aw_valid && watch_aw_at < 0) watch_aw_at = watch_clock;
+      if (kill && watch_kill_at < 0) watch_kill_at = watch_clock;
+      if (kill_done && watch_done_at < 0) watch_done_at = watch_clock;
+      if (resp_valid && resp_ready && u_core.inflight.size() > 0 &&
+          u_core.inflight[0].index == watch_index && watch_resp_at < 0)
+        watch_resp_at = watch_clock;
+      if (tlb_req_valid && tlb_req_ready) watch_tlb_requests++;
+      if ((ar_valid && ar_ready) || (aw_valid && aw_ready)) watch_axi_requests++;
+    end
   end
 
   task automatic wait_cycles(int count);
@@ -185,7 +288,10 @@ module tb_top
     longint start = env.cycle;
     do begin
       @(posedge clk);
-      if (env.cycle - start > longint'(limit)) env.fail("program did not finish in time");
+      if (env.cycle - start > longint'(limit)) begin
+        report_waiting();
+        env.fail("program did not finish in time");
+      end
     end while (!env.done);
   endtask
 
@@ -208,6 +314,7 @@ module tb_top
 
   `include "tb_top_tests.svh"
   `include "tb_top_spike.svh"
+  `include "tb_top_fp_tests.svh"
 
   // Debugging aid only: +dut_assert_off silences the design's own assertions
   // so a run can go on past a known fault to show the next one

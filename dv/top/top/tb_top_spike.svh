@@ -9,7 +9,8 @@
     if (fd == 0) env.fail($sformatf("cannot open image %s", path));
     while ($fscanf(fd, "%s", token) == 1) begin
       if (token.substr(0, 0) == "@") begin
-        address = 48'(token.substr(1, token.len() - 1).atohex());
+        // atohex returns a signed int, which would sign-extend addresses from 0x80000000
+        void'($sscanf(token, "@%h", address));
       end else begin
         env.poke(address, 8'(token.atohex()));
         address++;

@@ -228,14 +228,19 @@
     endcase
   endfunction
 
-  // Random stream with dense register and address reuse
-  function automatic void random_stream(int count, bit faults, bit illegal);
+  // Random stream with dense register and address reuse. With units set,
+  // multiply, divide and fixed-point instructions join the ALU draws; the
+  // extra draw is made only then, so older tests keep their streams.
+  function automatic void random_stream(int count, bit faults, bit illegal, bit units = 1'b0);
     make_hot_bases(faults);
     set_config(env.rng.range(1, 64), 64, 3);
     for (int k = 0; k < count; k++) begin
       int kind = env.rng.range(0, 99);
       if (kind < 7) random_vset();
-      else if (kind < 60) env.add(random_alu());
+      else if (kind < 60) begin
+        if (units && env.rng.chance(45)) random_unit_op();
+        else env.add(random_alu());
+      end
       else if (kind < 88) env.add(random_mem());
       else if (kind < 93) random_csr();
       else if (kind < 96 && illegal)
@@ -939,6 +944,13 @@
     $display("METRIC copy_bw_read_pct %0.1f target 80", read_pct);
     $display("METRIC copy_bw_write_pct %0.1f target 80", write_pct);
     finish();
+    if (env.r_beats == 0 || env.w_beats == 0) env.fail("copy moved no data, nothing measured");
+    if (read_pct < 80.0)
+      env.fail($sformatf("copy read bandwidth %0.1f percent, below the 80 percent target",
+                         read_pct));
+    if (write_pct < 80.0)
+      env.fail($sformatf("copy write bandwidth %0.1f percent, below the 80 percent target",
+                         write_pct));
   endtask
 
   // Page-fault latency from the faulting TLB response to the trap response,
@@ -969,6 +981,13 @@
     $display("METRIC fault_latency_behind_work %0d target 64", behind);
     $display("METRIC fault_latency_behind_work_from_tlb %0d target none", behind_raw);
     finish();
+    if (alone <= 0 || behind <= 0) env.fail("no page fault was measured");
+    if (alone > 64)
+      env.fail($sformatf("page fault answered %0d cycles after its TLB response, target 64",
+                         alone));
+    if (behind > 64)
+      env.fail($sformatf("page fault behind work answered %0d cycles after the later of its TLB response and the previous response, target 64",
+                         behind));
   endtask
 
   // Chaining latency seen at the ports. A pair of LMUL 1 vadd.vv (two
@@ -981,9 +1000,18 @@
   // wait at all, since the producer's first groups are written long before
   // the consumer would read them, so any extra time there means the
   // consumer waited for more than the first group.
+  //
+  // Beside it we measure the latency directly inside the block, from the
+  // producer's first bank write of a group to the consumer's first read of
+  // that group: for the LMUL 1 pair above, for a load feeding an add and
+  // for an add feeding a store at LMUL 8. The LMUL 8 add pair is left out
+  // there, because its consumer waits for the ALU itself, not for data.
   task automatic test_chain_latency();
     int     codes[2] = '{0, 3};
     longint extra[2];
+    longint direct[3] = '{-1, -1, -1};
+    string  pairs[3] = '{"vadd to vadd at LMUL 1", "vle64 to vadd at LMUL 1",
+                         "vadd to vse64 at LMUL 8"};
     prologue();
     quiet_world();
     foreach (codes[c]) begin
@@ -999,15 +1027,519 @@
         run_program();
         independent += env.resp_cycle[first + 1] - env.resp_cycle[first];
         first = env.prog.size();
+        if (g == 1) arm_chain(register_groups(g, 1));
         env.add(op_vv("vadd", F6_VADD, g, 2 * g, 3 * g));
         env.add(op_vv("vadd", F6_VADD, g == 8 ? 0 : 4, g, 3 * g));
         run_program();
         dependent += env.resp_cycle[first + 1] - env.resp_cycle[first];
+        if (g == 1) take_chain(direct[0], pairs[0]);
       end
       extra[c] = (dependent - independent) / 4;
     end
+
+    set_config(8, 64, 0);
+    for (int rep = 0; rep < 4; rep++) begin
+      arm_chain(register_groups(8, 1));
+      env.add(vload(64, 8, VA_DATA + 64'(rep * 256)));
+      env.add(op_vv("vadd", F6_VADD, 4, 8, 3));
+      run_program();
+      take_chain(direct[1], pairs[1]);
+    end
+    set_config(64, 64, 3);
+    for (int rep = 0; rep < 4; rep++) begin
+      arm_chain(register_groups(8, 8));
+      env.add(op_vv("vadd", F6_VADD, 8, 16, 24));
+      env.add(vstore(64, 8, VA_DATA + 64'h4000 + 64'(rep * 512)));
+      run_program();
+      take_chain(direct[2], pairs[2]);
+    end
+
     $display("METRIC chain_latency %0d target 3", extra[0]);
     $display("METRIC chain_wait_lmul8 %0d target 0", extra[1]);
+    $display("METRIC chain_latency_direct %0d target 3", direct[0]);
+    $display("METRIC chain_latency_direct_load %0d target 3", direct[1]);
+    $display("METRIC chain_latency_direct_store_lmul8 %0d target 3", direct[2]);
+    finish();
+    if (extra[0] > 3)
+      env.fail($sformatf("chaining costs %0d cycles at the ports, target 3", extra[0]));
+    foreach (direct[k])
+      if (direct[k] > 3)
+        env.fail($sformatf("%s: consumer read its group %0d cycles after the producer's first write, target 3",
+                           pairs[k], direct[k]));
+  endtask
+
+  function automatic logic [NUM_GROUPS-1:0] register_groups(int first, int count);
+    logic [NUM_GROUPS-1:0] groups = '0;
+    for (int r = first; r < first + count; r++)
+      for (int k = 0; k < GROUPS_PER_REG; k++) groups[r * GROUPS_PER_REG + k] = 1'b1;
+    return groups;
+  endfunction
+
+  // Keep the worst figure of the armed pair; a pair not seen fails
+  function automatic void take_chain(inout longint worst, input string pair);
+    chain_armed = 1'b0;
+    if (chain_write_at < 0 || chain_read_at < 0) begin
+      env.fail($sformatf("%s: chaining not seen inside the block (first write at %0d, consumer read at %0d)",
+                         pair, chain_write_at, chain_read_at));
+      return;
+    end
+    if (chain_read_at - chain_write_at > worst) worst = chain_read_at - chain_write_at;
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Multiply, divide and fixed point. The model takes these units as built,
+  // so the tests fail while the block still answers them as illegal.
+
+  function automatic void assume_units_built();
+    env.model.built[UNIT_IMUL] = 1'b1;
+    env.model.fixed_point_built = 1'b1;
+  endfunction
+
+  typedef struct {
+    string    name;
+    bit [5:0] funct6;
+    bit [2:0] forms;
+    int       kind;
+  } unit_op_t;
+
+  // kind: 0 same width, 1 widening, 2 narrowing; forms as in alu_ops
+  unit_op_t mul_ops[$] = '{
+    '{"vmul", F6_VMUL, 3'b011, 0}, '{"vmulh", F6_VMULH, 3'b011, 0},
+    '{"vmulhu", F6_VMULHU, 3'b011, 0}, '{"vmulhsu", F6_VMULHSU, 3'b011, 0},
+    '{"vdivu", F6_VDIVU, 3'b011, 0}, '{"vdiv", F6_VDIV, 3'b011, 0},
+    '{"vremu", F6_VREMU, 3'b011, 0}, '{"vrem", F6_VREM, 3'b011, 0},
+    '{"vmadd", F6_VMADD, 3'b011, 0}, '{"vnmsub", F6_VNMSUB, 3'b011, 0},
+    '{"vmacc", F6_VMACC, 3'b011, 0}, '{"vnmsac", F6_VNMSAC, 3'b011, 0},
+    '{"vwmulu", F6_VWMULU, 3'b011, 1}, '{"vwmulsu", F6_VWMULSU, 3'b011, 1},
+    '{"vwmul", F6_VWMUL, 3'b011, 1}, '{"vwmaccu", F6_VWMACCU, 3'b011, 1},
+    '{"vwmacc", F6_VWMACC, 3'b011, 1}, '{"vwmaccus", F6_VWMACCUS, 3'b010, 1},
+    '{"vwmaccsu", F6_VWMACCSU, 3'b011, 1}
+  };
+
+  // The averages are OPMVV / OPMVX, the others OPIVV / OPIVX / OPIVI
+  unit_op_t fixed_ops[$] = '{
+    '{"vsaddu", F6_VSADDU, 3'b111, 0}, '{"vsadd", F6_VSADD, 3'b111, 0},
+    '{"vssubu", F6_VSSUBU, 3'b011, 0}, '{"vssub", F6_VSSUB, 3'b011, 0},
+    '{"vaaddu", F6_VAADDU, 3'b011, 0}, '{"vaadd", F6_VAADD, 3'b011, 0},
+    '{"vasubu", F6_VASUBU, 3'b011, 0}, '{"vasub", F6_VASUB, 3'b011, 0},
+    '{"vsmul", F6_VSMUL, 3'b011, 0}, '{"vssrl", F6_VSSRL, 3'b111, 0},
+    '{"vssra", F6_VSSRA, 3'b111, 0}, '{"vnclipu", F6_VNCLIPU, 3'b111, 2},
+    '{"vnclip", F6_VNCLIP, 3'b111, 2}
+  };
+
+  function automatic bit averaging(unit_op_t op);
+    return op.funct6 inside {F6_VAADDU, F6_VAADD, F6_VASUBU, F6_VASUB};
+  endfunction
+
+  // Registers that hold zero, all ones and the signed minimum at the
+  // current SEW, refreshed before each operation. The signed maximum comes
+  // in as a scalar.
+  int special_regs[3] = '{8, 16, 24};
+
+  function automatic bit [63:0] special_value(int which);
+    bit [63:0] sign = 64'd1 << (gen_sew - 1);
+    case (which)
+      0: return 64'd0;
+      1: return ~64'd0;
+      2: return sign;
+      default: return sign - 64'd1;
+    endcase
+  endfunction
+
+  function automatic void load_specials();
+    for (int k = 0; k < 3; k++) env.add(vmv_vx(special_regs[k], special_value(k)));
+  endfunction
+
+  function automatic bit [63:0] unit_scalar();
+    case (env.rng.range(0, 7))
+      0: return special_value(0);
+      1: return special_value(1);
+      2: return special_value(2);
+      3: return special_value(3);
+      default: return random_scalar();
+    endcase
+  endfunction
+
+  // One operation of a table entry in form 0 (vv), 1 (vx) or 2 (vi). Sources
+  // favour the special registers, so division by zero, signed overflow and
+  // saturation at both ends come up often.
+  function automatic prog_item_t unit_item(unit_op_t op, int form, bit vm, bit is_mul);
+    bit       opm = is_mul || averaging(op);
+    int       group = lmul_eighths(gen_lmul) < 8 ? 1 : lmul_eighths(gen_lmul) / 8;
+    int       vd = op.kind == 1 ? pick_reg(16) : pick_reg();
+    int       vs2 = op.kind == 2 ? pick_reg(16) : pick_reg();
+    int       vs1 = pick_reg();
+    if (op.kind != 2 && env.rng.chance(30)) vs2 = special_regs[env.rng.range(1, 2)];
+    if (env.rng.chance(35)) vs1 = special_regs[env.rng.range(0, 1)];
+    if (!vm && vd == 0) vd = op.kind == 1 ? 2 * group : group;
+    case (form)
+      0: return op_vv(op.name, op.funct6, vd, vs2, vs1, vm, opm ? F3_MVV : F3_IVV);
+      1: return op_vx(op.name, op.funct6, vd, vs2, unit_scalar(), vm, opm ? F3_MVX : F3_IVX);
+      default: return op_vi(op.name, op.funct6, vd, vs2, 5'(env.rng.next()), vm);
+    endcase
+  endfunction
+
+  // Every form of every entry, masked and unmasked, at the current vtype
+  function automatic void all_unit_ops(unit_op_t ops[$], bit is_mul);
+    foreach (ops[k]) begin
+      load_specials();
+      for (int form = 0; form < 3; form++) begin
+        if (!ops[k].forms[form]) continue;
+        env.add(unit_item(ops[k], form, 1'b1, is_mul));
+        env.add(unit_item(ops[k], form, 1'b0, is_mul));
+      end
+    end
+  endfunction
+
+  // A random multiply, divide or fixed-point instruction, sometimes behind a
+  // new vxrm or a vxsat read
+  function automatic void random_unit_op();
+    bit is_mul = env.rng.chance(50);
+    unit_op_t op;
+    int form;
+    if (env.rng.chance(8)) env.add(csrwi(CSR_VXRM, 5'(env.rng.range(0, 3))));
+    if (env.rng.chance(5)) env.add(csrr(CSR_VXSAT));
+    if (env.rng.chance(10)) load_specials();
+    if (is_mul) op = mul_ops[env.rng.range(0, mul_ops.size() - 1)];
+    else op = fixed_ops[env.rng.range(0, fixed_ops.size() - 1)];
+    do form = env.rng.range(0, 2); while (!op.forms[form]);
+    env.add(unit_item(op, form, !env.rng.chance(30), is_mul));
+  endfunction
+
+  // Every multiply and divide form at every legal SEW and LMUL
+  task automatic test_imul();
+    int sews[4] = '{8, 16, 32, 64};
+    int codes[7] = '{5, 6, 7, 0, 1, 2, 3};
+    prologue();
+    assume_units_built();
+    foreach (sews[s]) begin
+      foreach (codes[c]) begin
+        int max;
+        if (!legal_config(sews[s], codes[c])) continue;
+        max = vlmax(sews[s], codes[c]);
+        set_config(env.rng.chance(40) ? max : env.rng.range(1, max), sews[s], codes[c],
+                   env.rng.chance(50), env.rng.chance(50));
+        all_unit_ops(mul_ops, 1'b1);
+        repeat (6) random_unit_op();
+      end
+    end
+    finish();
+  endtask
+
+  // A consumer chained on a divide that is still iterating, then a kill at
+  // several points of the divide; registers are compared after every kill
+  task automatic test_div_chain();
+    int sews[4] = '{8, 16, 32, 64};
+    int delays[8] = '{0, 1, 2, 5, 12, 40, 100, 300};
+    prologue();
+    assume_units_built();
+    foreach (sews[s]) begin
+      set_config(vlmax(sews[s], 3), sews[s], 3);
+      load_specials();
+      env.add(op_vv("vdiv", F6_VDIV, 8, 24, 16, 1'b1, F3_MVV));
+      env.add(op_vv("vadd", F6_VADD, 0, 8, 24));
+      env.add(op_vv("vremu", F6_VREMU, 8, 0, 8, 1'b1, F3_MVV));
+      env.add(op_vx("vdivu", F6_VDIVU, 16, 0, 64'd3, 1'b1, F3_MVX));
+      env.add(op_vv("vmul", F6_VMUL, 24, 16, 16, 1'b1, F3_MVV));
+      env.add(vstore(sews[s], 16, VA_DATA + 64'h2000));
+      env.add(op_vx("vrem", F6_VREM, 8, 24, 64'd7, 1'b0, F3_MVX));
+      env.add(op_vi("vxor", F6_VXOR, 16, 8, 5'd5));
+    end
+    run_program();
+
+    env.check_after_kill = 1'b1;
+    foreach (delays[k]) begin
+      set_config(vlmax(64, 3), 64, 3);
+      env.kill_after_index = env.prog.size();
+      env.kill_after_delay = delays[k];
+      env.add(op_vv("vdiv", F6_VDIV, 8, 24, 16, 1'b1, F3_MVV));
+      env.add(op_vv("vadd", F6_VADD, 16, 8, 0));
+      env.add(op_vv("vremu", F6_VREMU, 24, 16, 8, 1'b1, F3_MVV));
+      run_program();
+      env.kill_after_index = -1;
+    end
+    env.check_after_kill = 1'b0;
+    finish();
+  endtask
+
+  // Fixed point at every SEW and LMUL in all four rounding modes, with
+  // vxsat read back and cleared
+  task automatic test_fixed();
+    int sews[4] = '{8, 16, 32, 64};
+    int codes[7] = '{5, 6, 7, 0, 1, 2, 3};
+    prologue();
+    assume_units_built();
+    foreach (sews[s]) begin
+      foreach (codes[c]) begin
+        int max;
+        if (!legal_config(sews[s], codes[c])) continue;
+        max = vlmax(sews[s], codes[c]);
+        set_config(env.rng.chance(40) ? max : env.rng.range(1, max), sews[s], codes[c],
+                   env.rng.chance(50), env.rng.chance(50));
+        for (int mode = 0; mode < 4; mode++) begin
+          env.add(csrwi(CSR_VXRM, 5'(mode)));
+          all_unit_ops(fixed_ops, 1'b0);
+          env.add(csrr(CSR_VXSAT));
+          env.add(csrwi(CSR_VXSAT, 5'd0));
+        end
+      end
+    end
+
+    // Saturation at both ends, directed
+    set_config(32, 16, 1);
+    load_specials();
+    env.add(vmv_vx(30, 64'h7fff));
+    env.add(op_vv("vsaddu", F6_VSADDU, 2, 16, 30));
+    env.add(csrr(CSR_VCSR));
+    env.add(csrwi(CSR_VXSAT, 5'd0));
+    env.add(op_vv("vssubu", F6_VSSUBU, 2, 8, 30));
+    env.add(csrr(CSR_VXSAT));
+    env.add(op_vx("vsadd", F6_VSADD, 2, 30, 64'd1));
+    env.add(op_vx("vssub", F6_VSSUB, 4, 24, 64'd1));
+    env.add(op_vv("vsmul", F6_VSMUL, 6, 24, 24));
+    env.add(csrr(CSR_VXSAT));
+    set_config(32, 8, 0);
+    env.add(op_vi("vnclipu", F6_VNCLIPU, 2, 16, 5'd0));
+    env.add(op_vi("vnclip", F6_VNCLIP, 3, 30, 5'd0));
+    env.add(op_vi("vnclip", F6_VNCLIP, 4, 30, 5'd8));
+    env.add(csrr(CSR_VXSAT));
+    finish();
+  endtask
+
+  // vl 0 and vstart at or above vl, under mask-undisturbed policy. With vl 0
+  // nothing is written and vxsat stays clear. A nonzero vstart makes every
+  // arithmetic instruction illegal, whatever vl is.
+  task automatic test_units_vl0();
+    unit_op_t ops[$];
+    ops = mul_ops;
+    foreach (fixed_ops[k]) ops.push_back(fixed_ops[k]);
+    prologue();
+    assume_units_built();
+    env.add(csrwi(CSR_VXSAT, 5'd0));
+    set_config(0, 32, 1, 1'b0, 1'b0);
+    foreach (ops[k]) begin
+      bit is_mul = k < mul_ops.size();
+      for (int form = 0; form < 2; form++) begin
+        if (!ops[k].forms[form]) continue;
+        env.add(unit_item(ops[k], form, 1'b0, is_mul));
+        env.add(unit_item(ops[k], form, 1'b1, is_mul));
+      end
+    end
+    env.add(csrr(CSR_VXSAT));
+    env.add(csrr(CSR_VL));
+
+    set_config(4, 32, 1, 1'b0, 1'b0);
+    foreach (ops[k]) begin
+      bit is_mul = k < mul_ops.size();
+      env.add(csrwi(CSR_VSTART, 5'(env.rng.pick('{4, 5, 9, 31}))));
+      env.add(unit_item(ops[k], 0, 1'b0, is_mul));
+      env.add(csrr(CSR_VSTART));
+    end
+    env.add(csrr(CSR_VXSAT));
+    finish();
+  endtask
+
+  task automatic test_random_units();
+    prologue();
+    assume_units_built();
+    random_map(1'b0);
+    random_stream(1500, 1'b0, 1'b0, 1'b1);
+    finish();
+  endtask
+
+  task automatic test_random_units_fault();
+    prologue();
+    assume_units_built();
+    random_map(1'b1);
+    env.irq_per_10k = 30;
+    env.tlb_lat_max = 20;
+    random_stream(1500, 1'b1, 1'b1, 1'b1);
+    finish();
+  endtask
+
+  // ------------------------------------------------------------------
+  // Kill timing. The block registers kill_i and flushes in the cycle after
+  // it, judging the state at the end of the kill_i cycle.
+
+  // kill_done_o never comes in the cycle right after kill_i
+  function automatic void check_kill_done_gap(string where);
+    if (watch_kill_at >= 0 && watch_done_at >= 0 && watch_done_at - watch_kill_at < 2)
+      env.fail($sformatf("%s: kill_done_o %0d cycle after kill_i, expected 2 or more", where,
+                         watch_done_at - watch_kill_at));
+  endfunction
+
+  // An instruction presented from the cycle after kill_i waits through the
+  // kill, is accepted in the cycle after kill_done_o and sees the CSRs of the
+  // last retired instruction, not those of a flushed vset
+  task automatic kill_offer(int delay);
+    bit [63:0] base = VA_DATA + 64'h5000 + 64'(64 * delay);
+    int        load_index;
+    int        vset_index;
+    env.tlb_slow_extra[base[63:12]] = 30;
+    set_config(8, 32, 0);
+    run_program();
+    load_index = env.prog.size();
+    env.add(vload(32, 4, base));
+    vset_index = env.prog.size();
+    env.add(vsetvli(X_T0, X_A1, 64'd3, vtypei(32, 0)));
+    env.offer_after_kill = env.prog.size();
+    env.kill_after_index = vset_index;
+    env.kill_after_delay = delay;
+    env.add(csrr(CSR_VL));
+    watch(load_index);
+    run_program();
+    env.kill_after_index = -1;
+    env.tlb_slow_extra.delete(base[63:12]);
+    if (env.offer_after_kill >= 0 || env.offer_accepted_cycle < 0)
+      env.fail("the instruction offered after kill_i was never accepted");
+    if (env.resp_cycle.exists(load_index) || env.resp_cycle.exists(vset_index))
+      env.fail($sformatf("a flushed instruction responded (vle32.v %0d, vsetvli %0d)",
+                         env.resp_cycle.exists(load_index), env.resp_cycle.exists(vset_index)));
+    check_kill_done_gap($sformatf("offer after kill, delay %0d", delay));
+  endtask
+
+  // A vse64.v across a page end whose second page answers late, or faults,
+  // killed at every cycle from the first page's TLB answer to three cycles
+  // past its first AWVALID. It responds before kill_done_o exactly when
+  // AWVALID rose no later than the kill_i cycle, and otherwise AWVALID never
+  // rises for it.
+  task automatic kill_store_sweep(bit fault);
+    bit [63:0] base = (fault ? VA_HOLE : VA_DATA + 64'h7000) + 64'h1000 - 64'h20;
+    bit [63:0] second_page = base + 64'h20;
+    longint    tlb_offset;
+    longint    aw_offset;
+    int        index;
+    bit        boundary = 1'b0;
+    string     variant = fault ? "faulting second page" : "slow second page";
+
+    env.tlb_slow_extra[second_page[63:12]] = 30;
+    set_config(8, 64, 0);
+    run_program();
+
+    // Reference run without a kill
+    index = env.prog.size();
+    watch(index);
+    env.add(vstore(64, 8, base));
+    run_program();
+    if (watch_tlb_at < 0 || watch_issue_at < 0) begin
+      env.fail($sformatf("%s: no TLB answer seen for the store", variant));
+      return;
+    end
+    tlb_offset = watch_tlb_at - watch_issue_at;
+    aw_offset = watch_aw_at >= 0 ? watch_aw_at - watch_issue_at : tlb_offset + 40;
+    env.note($sformatf("%s: TLB answer %0d and first AWVALID %0d cycles after the issue",
+                       variant, tlb_offset, aw_offset));
+
+    for (longint offset = tlb_offset; offset <= aw_offset + 3; offset++) begin
+      bit aw_by_kill;
+      bit responded;
+      string where;
+      index = env.prog.size();
+      watch(index);
+      env.kill_after_index = index;
+      env.kill_after_delay = int'(offset) - 1;
+      env.add(vstore(64, 8, base));
+      run_program();
+      env.kill_after_index = -1;
+      where = $sformatf("%s, cycles after the issue: kill_i %0d, first AWVALID %0d, response %0d, kill_done_o %0d",
+                        variant, watch_kill_at - watch_issue_at,
+                        watch_aw_at < 0 ? -1 : watch_aw_at - watch_issue_at,
+                        watch_resp_at < 0 ? -1 : watch_resp_at - watch_issue_at,
+                        watch_done_at - watch_issue_at);
+      aw_by_kill = watch_aw_at >= 0 && watch_aw_at <= watch_kill_at;
+      responded = watch_resp_at >= 0 && watch_resp_at <= watch_done_at;
+      if (watch_aw_at >= 0 && watch_aw_at == watch_kill_at) boundary = 1'b1;
+      if (aw_by_kill != responded)
+        env.fail($sformatf("%s: AWVALID %0s by the kill_i cycle, but the store %0s before kill_done_o",
+                           where, aw_by_kill ? "rose" : "did not rise",
+                           responded ? "responded" : "did not respond"));
+      if (!aw_by_kill && watch_aw_at >= 0 && watch_aw_at <= watch_done_at)
+        env.fail($sformatf("%s: AWVALID rose %0d cycles after kill_i for a flushed store", where,
+                           watch_aw_at - watch_kill_at));
+      check_kill_done_gap(where);
+    end
+    env.tlb_slow_extra.delete(second_page[63:12]);
+    if (!boundary)
+      env.fail($sformatf("%s: no kill landed in the cycle of the first AWVALID", variant));
+  endtask
+
+  task automatic test_kill_cycle();
+    prologue();
+    random_map(1'b1);
+    quiet_world();
+    env.kill_same_cycle_pct = 0;
+
+    // A kill at each cycle around a vset and its dependents, registers
+    // compared after every kill
+    env.check_after_kill = 1'b1;
+    set_config(64, 64, 3);
+    run_program();
+    for (int delay = 0; delay < 12; delay++) begin
+      for (int target = 0; target < 3; target++) begin
+        env.kill_after_index = env.prog.size() + target;
+        env.kill_after_delay = delay;
+        watch(env.prog.size() + target);
+        env.add(vset(5 + delay, 32, 1));
+        env.add(op_vx("vadd", F6_VADD, 8, 8, 64'(delay)));
+        env.add(csrwi(CSR_VXRM, 5'(delay % 4)));
+        env.add(vset(3, 64, 0));
+        env.add(op_vi("vxor", F6_VXOR, 9, 8, 5'(target)));
+        env.add(csrr(CSR_VL));
+        env.add(csrr(CSR_VXRM));
+        run_program();
+        env.kill_after_index = -1;
+        check_kill_done_gap($sformatf("vset sequence, delay %0d", delay));
+      end
+    end
+    env.check_after_kill = 1'b0;
+
+    for (int delay = 0; delay < 4; delay++) kill_offer(delay);
+    kill_store_sweep(1'b0);
+    kill_store_sweep(1'b1);
+    watch_index = -1;
+    finish();
+  endtask
+
+  // A masked access with a misaligned base whose inactive elements run up
+  // to one that straddles a page end, followed by a whole-register move.
+  // The active element 3 is misaligned, so the access traps before any
+  // translation; with no active element it retires without one.
+  task automatic straddle_case(bit store, bit [4:0] mask);
+    bit [63:0] base = VA_HOLE + 64'h2ffb;
+    int        first;
+    env.add(vsetivli(X_T0, 5'd5, 10'(vtypei(32, 0, 1'b1, 1'b0))));
+    env.add(vmv_vi(0, mask));
+    run_program();
+    first = env.prog.size();
+    watch(first);
+    if (store) env.add(vstore(32, 2, base, 1'b0));
+    else env.add(vload(32, 2, base, 1'b0));
+    env.add(vmvnr(6, 2, 1));
+    run_program();
+    if (watch_tlb_requests != 0 || watch_axi_requests != 0)
+      env.fail($sformatf("%s with mask %0d: %0d TLB and %0d AXI requests, expected none",
+                         store ? "vse32.v" : "vle32.v", mask, watch_tlb_requests,
+                         watch_axi_requests));
+    watch_index = -1;
+  endtask
+
+  task automatic test_vmvnr_after_fault();
+    prologue();
+    random_map(1'b1);
+    straddle_case(1'b0, 5'd8);
+    straddle_case(1'b0, 5'd0);
+    straddle_case(1'b1, 5'd8);
+    straddle_case(1'b1, 5'd0);
+
+    // Moves behind masked accesses that fault on an access-fault page and
+    // on a missing page
+    set_config(16, 64, 3);
+    env.add(vload(64, 8, VA_HOLE + 64'h2000 - 64'h20, 1'b0));
+    env.add(vmvnr(24, 8, 8));
+    env.add(vstore(64, 16, VA_HOLE + 64'h1000 - 64'h40, 1'b0));
+    env.add(vmvnr(16, 24, 8));
+    env.add(vload(8, 8, VA_HOLE + 64'h1000 - 64'h8, 1'b0, LUMOP_FF));
+    env.add(vmvnr(8, 16, 4));
     finish();
   endtask
 
@@ -1046,6 +1578,18 @@
       "fault_latency": test_fault_latency();
       "chain_latency": test_chain_latency();
       "spike": test_spike();
-      default: env.fail($sformatf("unknown test %s", name));
+      "imul": test_imul();
+      "div_chain": test_div_chain();
+      "fixed": test_fixed();
+      "units_vl0": test_units_vl0();
+      "random_units": test_random_units();
+      "random_units_fault": test_random_units_fault();
+      "kill_cycle": test_kill_cycle();
+      "vmvnr_after_fault": test_vmvnr_after_fault();
+      default: begin
+        bit found;
+        run_fp_test(name, found);
+        if (!found) env.fail($sformatf("unknown test %s", name));
+      end
     endcase
   endtask

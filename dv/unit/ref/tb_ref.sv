@@ -332,14 +332,15 @@ module tb_ref;
     if (!UNITS_BUILT[UNIT_IMUL]) expect_illegal("vmul", opv(6'b100101, 1, 5'd2, 5'd4, MVV, 5'd6));
     if (!UNITS_BUILT[UNIT_PERM])
       expect_illegal("vmv.x.s", opv(6'b010000, 1, 5'd2, 5'd0, MVV, 5'd6));
-    expect_illegal("vsadd fixed point", opv(6'b100001, 1, 5'd2, 5'd4, IVV, 5'd6));
+    if (!UNITS_BUILT[UNIT_IMUL])
+      expect_illegal("vsadd fixed point", opv(6'b100001, 1, 5'd2, 5'd4, IVV, 5'd6));
     expect_illegal("vlse8 strided", vload(3'd0, 5'd4, 1, 5'd11, 3'd0, 2'd2));
     expect_illegal("vluxei8 indexed", vload(3'd0, 5'd4, 1, 5'd2, 3'd0, 2'd1));
     expect_illegal("vlseg2e8", vload(3'd0, 5'd4, 1, 5'd0, 3'd1));
     begin
       ref_insn_t d = model.decode(opv(6'b100001, 1, 5'd2, 5'd4, IVV, 5'd6));
-      if (!model.legal_arith(d, 3'd0) || !model.not_built(d))
-        fail("vsadd must be legal and not built");
+      if (!model.legal_arith(d, 3'd0) || model.not_built(d) != !UNITS_BUILT[UNIT_IMUL])
+        fail("vsadd must be legal, and built exactly when the multiplier is");
       d = model.decode(vload(3'd0, 5'd4, 1, 5'd0, 3'd1));
       if (!model.legal_mem(d) || !model.not_built(d)) fail("vlseg2e8 legal and not built");
       d = model.decode(vload(3'd0, 5'd28, 1, 5'd0, 3'd7));
@@ -782,6 +783,551 @@ module tb_ref;
     expect_value("vs1r.v byte 30", 64'(model.mem[48'h9000_0fff]), 8'h07);
   endtask
 
+
+  // ------------------------------------------------------------------
+  // Integer multiply, multiply-add and divide
+
+  function automatic void set_vxrm(int mode);
+    void'(run(csr_insn(CSR_VXRM, 3'b101, 5'(mode))));
+  endfunction
+
+  task automatic test_imul();
+    ref_resp_t resp;
+    model.built = '1;
+
+    set_vtype(E8, M1, 64);
+    fill(2, 64, 8, 0, 1);
+    fill(3, 64, 8, 200, 0);
+    resp = run(opv(6'b100101, 1, 5'd2, 5'd3, MVV, 5'd4));
+    expect_retire("vmul.vv e8", resp, 64);
+    expect_elem("vmul.vv e8", 4, 1, 8, 200);
+    expect_elem("vmul.vv e8", 4, 2, 8, 144);
+    void'(run(opv(6'b100111, 1, 5'd2, 5'd3, MVV, 5'd4)));
+    expect_elem("vmulh.vv e8", 4, 0, 8, 0);
+    expect_elem("vmulh.vv e8", 4, 1, 8, 8'hff);
+    expect_elem("vmulh.vv e8", 4, 10, 8, 8'hfd);
+    void'(run(opv(6'b100100, 1, 5'd2, 5'd3, MVV, 5'd4)));
+    expect_elem("vmulhu.vv e8", 4, 10, 8, 8'h07);
+    void'(run(opv(6'b100110, 1, 5'd3, 5'd2, MVV, 5'd4)));
+    expect_elem("vmulhsu.vv e8", 4, 10, 8, 8'hfd);
+    void'(run(opv(6'b100110, 1, 5'd2, 5'd3, MVV, 5'd4)));
+    expect_elem("vmulhsu.vv e8 unsigned vs1", 4, 10, 8, 8'h07);
+
+    // Division by zero and signed overflow
+    void'(run(opv(6'b100000, 1, 5'd2, 5'd10, MVX, 5'd4), 64'h100));
+    expect_elem("vdivu.vx by 0 (scalar above SEW)", 4, 9, 8, 8'hff);
+    void'(run(opv(6'b100000, 1, 5'd2, 5'd10, MVX, 5'd4), 64'd7));
+    expect_elem("vdivu.vx", 4, 20, 8, 2);
+    void'(run(opv(6'b100001, 1, 5'd3, 5'd2, MVV, 5'd4)));
+    expect_elem("vdiv.vv by 0", 4, 0, 8, 8'hff);
+    expect_elem("vdiv.vv", 4, 5, 8, 8'hf5);
+    expect_elem("vdiv.vv", 4, 7, 8, 8'hf8);
+    void'(run(opv(6'b100011, 1, 5'd3, 5'd2, MVV, 5'd4)));
+    expect_elem("vrem.vv by 0", 4, 0, 8, 8'hc8);
+    expect_elem("vrem.vv", 4, 5, 8, 8'hff);
+    expect_elem("vrem.vv", 4, 10, 8, 8'hfa);
+    void'(run(opv(6'b100010, 1, 5'd3, 5'd10, MVX, 5'd4), 64'd0));
+    expect_elem("vremu.vx by 0", 4, 3, 8, 8'hc8);
+    void'(run(opv(6'b100010, 1, 5'd3, 5'd10, MVX, 5'd4), 64'd7));
+    expect_elem("vremu.vx", 4, 3, 8, 4);
+    fill(5, 64, 8, 8'h80, 0);
+    fill(6, 64, 8, 8'hff, 0);
+    void'(run(opv(6'b100001, 1, 5'd5, 5'd6, MVV, 5'd4)));
+    expect_elem("vdiv overflow", 4, 0, 8, 8'h80);
+    void'(run(opv(6'b100011, 1, 5'd5, 5'd6, MVV, 5'd4)));
+    expect_elem("vrem overflow", 4, 0, 8, 0);
+
+    // Multiply-add, vd as an operand
+    fill(7, 64, 8, 1, 0);
+    void'(run(opv(6'b101101, 1, 5'd3, 5'd2, MVV, 5'd7)));
+    expect_elem("vmacc.vv", 7, 1, 8, 8'hc9);
+    expect_elem("vmacc.vv", 7, 2, 8, 8'h91);
+    fill(7, 64, 8, 1, 0);
+    void'(run(opv(6'b101111, 1, 5'd3, 5'd2, MVV, 5'd7)));
+    expect_elem("vnmsac.vv", 7, 1, 8, 8'h39);
+    fill(7, 64, 8, 3, 0);
+    void'(run(opv(6'b101001, 1, 5'd3, 5'd2, MVV, 5'd7)));
+    expect_elem("vmadd.vv", 7, 2, 8, 8'hce);
+    fill(7, 64, 8, 3, 0);
+    void'(run(opv(6'b101011, 1, 5'd3, 5'd2, MVV, 5'd7)));
+    expect_elem("vnmsub.vv", 7, 2, 8, 8'hc2);
+    fill(7, 64, 8, 3, 0);
+    void'(run(opv(6'b101101, 1, 5'd3, 5'd10, MVX, 5'd7), 64'h102));
+    expect_elem("vmacc.vx", 7, 0, 8, 8'h93);
+
+    // Masked: inactive elements keep vd
+    model.vreg[0] = '0;
+    model.vreg[0][1] = 1'b1;
+    fill(7, 64, 8, 3, 0);
+    void'(run(opv(6'b100101, 0, 5'd2, 5'd3, MVV, 5'd7)));
+    expect_elem("masked vmul active", 7, 1, 8, 200);
+    expect_elem("masked vmul inactive", 7, 2, 8, 3);
+
+    // e64 high halves and overflow
+    set_vtype(E64, M1, 8);
+    fill(1, 8, 64, 64'h8000_0000_0000_0000, 0);
+    fill(2, 8, 64, 64'hffff_ffff_ffff_ffff, 0);
+    void'(run(opv(6'b100111, 1, 5'd1, 5'd1, MVV, 5'd3)));
+    expect_elem("vmulh e64 min * min", 3, 0, 64, 64'h4000_0000_0000_0000);
+    void'(run(opv(6'b100100, 1, 5'd2, 5'd2, MVV, 5'd3)));
+    expect_elem("vmulhu e64", 3, 7, 64, 64'hffff_ffff_ffff_fffe);
+    void'(run(opv(6'b100110, 1, 5'd2, 5'd2, MVV, 5'd3)));
+    expect_elem("vmulhsu e64", 3, 7, 64, 64'hffff_ffff_ffff_ffff);
+    void'(run(opv(6'b100001, 1, 5'd1, 5'd2, MVV, 5'd3)));
+    expect_elem("vdiv e64 overflow", 3, 0, 64, 64'h8000_0000_0000_0000);
+    void'(run(opv(6'b100011, 1, 5'd1, 5'd2, MVV, 5'd3)));
+    expect_elem("vrem e64 overflow", 3, 0, 64, 0);
+    void'(run(opv(6'b100001, 1, 5'd1, 5'd10, MVX, 5'd3), 64'd0));
+    expect_elem("vdiv e64 by 0", 3, 0, 64, 64'hffff_ffff_ffff_ffff);
+    set_vtype(E16, M1, 8);
+    void'(run(opv(6'b100000, 1, 5'd1, 5'd10, MVX, 5'd3), 64'h1_0000));
+    expect_elem("vdivu e16 by 0", 3, 0, 16, 16'hffff);
+
+    // Widening multiplies and multiply-adds
+    set_vtype(E8, M1, 64);
+    fill(2, 64, 8, 0, 1);
+    fill(3, 64, 8, 200, 0);
+    fill(5, 64, 8, 8'h80, 0);
+    void'(run(opv(6'b111011, 1, 5'd3, 5'd2, MVV, 5'd8)));
+    expect_elem("vwmul.vv", 8, 3, 16, 16'hff58);
+    void'(run(opv(6'b111000, 1, 5'd3, 5'd2, MVV, 5'd8)));
+    expect_elem("vwmulu.vv", 8, 3, 16, 16'h0258);
+    void'(run(opv(6'b111010, 1, 5'd3, 5'd5, MVV, 5'd8)));
+    expect_elem("vwmulsu.vv", 8, 0, 16, 16'he400);
+    fill(10, 64, 16, 16'h1000, 0);
+    void'(run(opv(6'b111101, 1, 5'd3, 5'd2, MVV, 5'd10)));
+    expect_elem("vwmacc.vv", 10, 1, 16, 16'h0fc8);
+    fill(10, 64, 16, 16'h1000, 0);
+    void'(run(opv(6'b111100, 1, 5'd3, 5'd2, MVV, 5'd10)));
+    expect_elem("vwmaccu.vv", 10, 1, 16, 16'h10c8);
+    fill(10, 64, 16, 16'h1000, 0);
+    void'(run(opv(6'b111111, 1, 5'd2, 5'd3, MVV, 5'd10)));
+    expect_elem("vwmaccsu.vv", 10, 2, 16, 16'h0f90);
+    fill(10, 64, 16, 16'h1000, 0);
+    void'(run(opv(6'b111110, 1, 5'd3, 5'd10, MVX, 5'd10), 64'hff));
+    expect_elem("vwmaccus.vx", 10, 0, 16, 16'hd838);
+
+    // Legality
+    expect_illegal("vwmaccus.vv", opv(6'b111110, 1, 5'd3, 5'd2, MVV, 5'd10));
+    expect_illegal("vwmul vd low part of vs2", opv(6'b111011, 1, 5'd8, 5'd2, MVV, 5'd8));
+    expect_illegal("vmacc masked vd v0", opv(6'b101101, 0, 5'd3, 5'd2, MVV, 5'd0));
+    set_vtype(E64, M1, 8);
+    expect_illegal("vwmul at e64", opv(6'b111011, 1, 5'd3, 5'd2, MVV, 5'd8));
+    set_vtype(E32, M2, 8);
+    expect_illegal("vmadd vd odd at m2", opv(6'b101001, 1, 5'd2, 5'd4, MVV, 5'd3));
+    void'(run(csr_insn(CSR_VSTART, 3'b101, 5'd1)));
+    expect_illegal("vdiv with vstart", opv(6'b100001, 1, 5'd2, 5'd4, MVV, 5'd6));
+    void'(run(csr_insn(CSR_VSTART, 3'b101, 5'd0)));
+
+    // vl 0 writes nothing
+    void'(run(vsetivli(5'd1, 5'd0, 10'(vtypei(E8, M1)))));
+    model.vreg[4] = {VLEN{1'b1}};
+    resp = run(opv(6'b100001, 1, 5'd2, 5'd3, MVV, 5'd4));
+    expect_retire("vdiv vl 0", resp, 0);
+    expect_value("vdiv vl 0 writes nothing", 64'(model.vreg[4] == {VLEN{1'b1}}), 1);
+
+    // Not built in this build unless the test says so
+    model.built = UNITS_BUILT;
+    if (!UNITS_BUILT[UNIT_IMUL]) expect_illegal("vmul not built", opv(6'b100101, 1, 5'd2, 5'd3, MVV, 5'd4));
+  endtask
+
+  // ------------------------------------------------------------------
+  // Fixed point under every vxrm
+
+  task automatic test_fixed();
+    ref_resp_t resp;
+    bit [7:0] aaddu[4] = '{8'hff, 8'hfe, 8'hfe, 8'hff};
+    bit [7:0] aadd[4] = '{8'hc0, 8'hc0, 8'hbf, 8'hbf};
+    bit [7:0] asubu[4] = '{8'hfe, 8'hfe, 8'hfd, 8'hfd};
+    bit [7:0] asub[4] = '{8'h81, 8'h80, 8'h80, 8'h81};
+    bit [7:0] ssrl[4] = '{8'h10, 8'h10, 8'h0f, 8'h0f};
+    bit [7:0] smul[4] = '{8'h29, 8'h28, 8'h28, 8'h29};
+    model.built = '1;
+    model.fixed_point_built = 1'b1;
+
+    // Saturating add and subtract at both ends
+    set_vtype(E8, M1, 4);
+    model.write_elem(2, 0, 8, 200);
+    model.write_elem(2, 1, 8, 10);
+    model.write_elem(2, 2, 8, 8'h7f);
+    model.write_elem(2, 3, 8, 8'h80);
+    model.write_elem(3, 0, 8, 100);
+    model.write_elem(3, 1, 8, 20);
+    model.write_elem(3, 2, 8, 1);
+    model.write_elem(3, 3, 8, 8'hff);
+    resp = run(opv(6'b100000, 1, 5'd2, 5'd3, IVV, 5'd4));
+    expect_retire("vsaddu.vv", resp, 4);
+    expect_elem("vsaddu.vv sat", 4, 0, 8, 8'hff);
+    expect_elem("vsaddu.vv", 4, 1, 8, 30);
+    expect_value("vsaddu.vv vxsat response", 64'(resp.vxsat), 1);
+    expect_value("vsaddu.vv vxsat csr", 64'(model.vxsat), 1);
+    void'(run(csr_insn(CSR_VXSAT, 3'b101, 5'd0)));
+    resp = run(opv(6'b100001, 1, 5'd2, 5'd5, IVI, 5'd4));
+    expect_elem("vsadd.vi high", 4, 2, 8, 8'h7f);
+    expect_elem("vsadd.vi", 4, 3, 8, 8'h85);
+    expect_value("vsadd.vi vxsat", 64'(resp.vxsat), 1);
+    resp = run(opv(6'b100001, 1, 5'd2, 5'd3, IVV, 5'd4));
+    expect_elem("vsadd.vv low", 4, 3, 8, 8'h80);
+    resp = run(opv(6'b100011, 1, 5'd2, 5'd10, IVX, 5'd4), 64'h1);
+    expect_elem("vssub.vx low", 4, 3, 8, 8'h80);
+    expect_value("vssub.vx vxsat", 64'(resp.vxsat), 1);
+    resp = run(opv(6'b100010, 1, 5'd2, 5'd10, IVX, 5'd4), 64'd15);
+    expect_elem("vssubu.vx sat", 4, 1, 8, 0);
+    expect_elem("vssubu.vx", 4, 0, 8, 185);
+
+    // vxsat only from active elements
+    void'(run(csr_insn(CSR_VXSAT, 3'b101, 5'd0)));
+    model.vreg[0] = '0;
+    model.vreg[0][1] = 1'b1;
+    resp = run(opv(6'b100000, 0, 5'd2, 5'd3, IVV, 5'd4));
+    expect_value("masked vsaddu vxsat", 64'(resp.vxsat), 0);
+    expect_value("masked vsaddu csr", 64'(model.vxsat), 0);
+    void'(run(vsetivli(5'd1, 5'd1, 10'(vtypei(E8, M1)))));
+    resp = run(opv(6'b100000, 1, 5'd2, 5'd3, IVV, 5'd4));
+    expect_value("vsaddu tail no vxsat", 64'(resp.vxsat), 1);
+    void'(run(vsetivli(5'd1, 5'd0, 10'(vtypei(E8, M1)))));
+    void'(run(csr_insn(CSR_VXSAT, 3'b101, 5'd0)));
+    resp = run(opv(6'b100000, 1, 5'd2, 5'd3, IVV, 5'd4));
+    expect_value("vsaddu vl 0 vxsat", 64'(resp.vxsat), 0);
+
+    // Averaging, scaling shifts and vsmul in each rounding mode
+    set_vtype(E8, M1, 4);
+    model.write_elem(5, 0, 8, 8'hff);
+    model.write_elem(5, 1, 8, 8'h80);
+    model.write_elem(5, 2, 8, 5);
+    model.write_elem(5, 3, 8, 8'h80);
+    model.write_elem(6, 0, 8, 8'hfe);
+    model.write_elem(6, 1, 8, 8'hff);
+    model.write_elem(6, 2, 8, 10);
+    model.write_elem(6, 3, 8, 8'h7f);
+    model.write_elem(7, 0, 8, 8'h48);
+    model.write_elem(7, 1, 8, 8'h40);
+    model.write_elem(7, 2, 8, 8'h80);
+    model.write_elem(7, 3, 8, 8'h87);
+    for (int mode = 0; mode < 4; mode++) begin
+      set_vxrm(mode);
+      void'(run(opv(6'b001000, 1, 5'd5, 5'd6, MVV, 5'd8)));
+      expect_elem($sformatf("vaaddu vxrm %0d", mode), 8, 0, 8, aaddu[mode]);
+      void'(run(opv(6'b001001, 1, 5'd5, 5'd6, MVV, 5'd8)));
+      expect_elem($sformatf("vaadd vxrm %0d", mode), 8, 1, 8, aadd[mode]);
+      void'(run(opv(6'b001010, 1, 5'd5, 5'd6, MVV, 5'd8)));
+      expect_elem($sformatf("vasubu vxrm %0d", mode), 8, 2, 8, asubu[mode]);
+      void'(run(opv(6'b001011, 1, 5'd5, 5'd6, MVV, 5'd8)));
+      expect_elem($sformatf("vasub vxrm %0d", mode), 8, 3, 8, asub[mode]);
+      void'(run(opv(6'b101010, 1, 5'd5, 5'd4, IVI, 5'd8)));
+      expect_elem($sformatf("vssrl.vi vxrm %0d", mode), 8, 0, 8, ssrl[mode]);
+      void'(run(opv(6'b101011, 1, 5'd7, 5'd10, IVX, 5'd8), 64'd2));
+      expect_elem($sformatf("vssra.vx vxrm %0d", mode), 8, 3, 8, mode < 2 ? 8'he2 : 8'he1);
+      resp = run(opv(6'b100111, 1, 5'd7, 5'd7, IVV, 5'd8));
+      expect_elem($sformatf("vsmul vxrm %0d", mode), 8, 0, 8, smul[mode]);
+      expect_elem($sformatf("vsmul 0.5 * 0.5 vxrm %0d", mode), 8, 1, 8, 8'h20);
+      expect_elem($sformatf("vsmul -1 * -1 vxrm %0d", mode), 8, 2, 8, 8'h7f);
+      expect_value($sformatf("vsmul vxsat vxrm %0d", mode), 64'(resp.vxsat), 1);
+    end
+
+    // Narrowing clips, with rounding that overflows the range
+    set_vtype(E8, M1, 4);
+    model.write_elem(16, 0, 16, 16'h1234);
+    model.write_elem(16, 1, 16, 16'h0ff8);
+    model.write_elem(16, 2, 16, 16'h0070);
+    model.write_elem(16, 3, 16, 16'h0008);
+    set_vxrm(0);
+    resp = run(opv(6'b101110, 1, 5'd16, 5'd4, IVI, 5'd20));
+    expect_elem("vnclipu.wi high", 20, 0, 8, 8'hff);
+    expect_elem("vnclipu.wi rounds to overflow", 20, 1, 8, 8'hff);
+    expect_elem("vnclipu.wi", 20, 2, 8, 8'h07);
+    expect_elem("vnclipu.wi round up", 20, 3, 8, 8'h01);
+    expect_value("vnclipu.wi vxsat", 64'(resp.vxsat), 1);
+    set_vxrm(2);
+    void'(run(csr_insn(CSR_VXSAT, 3'b101, 5'd0)));
+    model.write_elem(16, 0, 16, 16'h0ff8);
+    resp = run(opv(6'b101110, 1, 5'd16, 5'd4, IVI, 5'd20));
+    expect_elem("vnclipu.wi rdn", 20, 0, 8, 8'hff);
+    expect_value("vnclipu.wi rdn no vxsat", 64'(resp.vxsat), 0);
+    model.write_elem(16, 0, 16, 16'h8000);
+    model.write_elem(16, 1, 16, 16'h7f80);
+    model.write_elem(16, 2, 16, 16'hff00);
+    model.write_elem(16, 3, 16, 16'hff7f);
+    model.write_elem(21, 0, 8, 0);
+    model.write_elem(21, 1, 8, 8);
+    model.write_elem(21, 2, 8, 8);
+    model.write_elem(21, 3, 8, 8'h18);
+    set_vxrm(0);
+    resp = run(opv(6'b101111, 1, 5'd16, 5'd21, IVV, 5'd20));
+    expect_elem("vnclip.wv low", 20, 0, 8, 8'h80);
+    expect_elem("vnclip.wv rounds to overflow", 20, 1, 8, 8'h7f);
+    expect_elem("vnclip.wv", 20, 2, 8, 8'hff);
+    expect_elem("vnclip.wv shift masked to 8", 20, 3, 8, 8'hff);
+    expect_value("vnclip.wv vxsat", 64'(resp.vxsat), 1);
+
+    // e64 saturation and vsmul
+    set_vtype(E64, M1, 2);
+    fill(1, 2, 64, 64'h8000_0000_0000_0000, 0);
+    resp = run(opv(6'b100111, 1, 5'd1, 5'd1, IVV, 5'd2));
+    expect_elem("vsmul e64 -1 * -1", 2, 0, 64, 64'h7fff_ffff_ffff_ffff);
+    resp = run(opv(6'b100001, 1, 5'd1, 5'd10, IVX, 5'd2), 64'hffff_ffff_ffff_ffff);
+    expect_elem("vsadd.vx e64 low", 2, 0, 64, 64'h8000_0000_0000_0000);
+    expect_value("vsadd.vx e64 vxsat", 64'(resp.vxsat), 1);
+
+    // Fixed point stays illegal where the build does not have it
+    model.fixed_point_built = 1'b0;
+    expect_illegal("vsadd not built", opv(6'b100001, 1, 5'd2, 5'd4, IVV, 5'd6));
+    expect_illegal("vnclip not built", opv(6'b101111, 1, 5'd16, 5'd4, IVI, 5'd20));
+    resp = run(opv(6'b100111, 1, 5'd1, 5'd1, IVV, 5'd2));
+    expect_retire("vsmul is the multiplier's", resp, 2);
+  endtask
+
+  // ------------------------------------------------------------------
+  // FP instructions: operand plumbing, flags, masks and legality. Element
+  // arithmetic is checked against softfloat in tb_ref_fp.
+
+  task automatic test_fp();
+    ref_resp_t resp;
+    model.built = '1;
+
+    set_vtype(E32, M1, 4);
+    fill(2, 16, 32, 32'h3f80_0000, 0);
+    fill(3, 16, 32, 32'h4000_0000, 0);
+    resp = run(opv(6'b000000, 1, 5'd2, 5'd3, FVV, 5'd4));
+    expect_retire("vfadd.vv", resp, 4);
+    expect_elem("vfadd.vv", 4, 0, 32, 32'h4040_0000);
+    expect_elem("vfadd.vv tail", 4, 4, 32, 0);
+    resp = run(opv(6'b000000, 1, 5'd2, 5'd1, FVF, 5'd4), 64'h0000_0000_3f80_0000);
+    expect_elem("vfadd.vf unboxed", 4, 1, 32, 32'h7fc0_0000);
+    expect_value("vfadd.vf unboxed flags", 64'(resp.fflags), 0);
+    void'(run(opv(6'b100111, 1, 5'd2, 5'd1, FVF, 5'd4), 64'hffff_ffff_4040_0000));
+    expect_elem("vfrsub.vf", 4, 2, 32, 32'h4000_0000);
+    fill(5, 16, 32, 32'h3f80_0000, 0);
+    void'(run(opv(6'b101100, 1, 5'd3, 5'd1, FVF, 5'd5), 64'hffff_ffff_4040_0000));
+    expect_elem("vfmacc.vf", 5, 0, 32, 32'h40e0_0000);
+    fill(5, 16, 32, 32'h3f80_0000, 0);
+    void'(run(opv(6'b101101, 1, 5'd3, 5'd1, FVF, 5'd5), 64'hffff_ffff_4040_0000));
+    expect_elem("vfnmacc.vf", 5, 0, 32, 32'hc0e0_0000);
+    fill(5, 16, 32, 32'h3f80_0000, 0);
+    void'(run(opv(6'b101000, 1, 5'd3, 5'd1, FVF, 5'd5), 64'hffff_ffff_4040_0000));
+    expect_elem("vfmadd.vf", 5, 0, 32, 32'h40a0_0000);
+
+    // Flags from active body elements only
+    fill(6, 16, 32, 32'h0000_0000, 0);
+    model.vreg[0] = '0;
+    model.vreg[0][1] = 1'b1;
+    resp = run(opv(6'b100000, 0, 5'd2, 5'd6, FVV, 5'd7));
+    expect_elem("masked vfdiv by 0", 7, 1, 32, 32'h7f80_0000);
+    expect_value("masked vfdiv DZ", 64'(resp.fflags), 64'h08);
+    model.vreg[0][1] = 1'b0;
+    model.vreg[0][5] = 1'b1;
+    resp = run(opv(6'b100000, 0, 5'd2, 5'd6, FVV, 5'd7));
+    expect_value("vfdiv by 0 only inactive and tail", 64'(resp.fflags), 0);
+    fill(8, 16, 32, 32'hbf80_0000, 0);
+    resp = run(opv(6'b010011, 1, 5'd8, 5'd0, FVV, 5'd9));
+    expect_elem("vfsqrt -1", 9, 0, 32, 32'h7fc0_0000);
+    expect_value("vfsqrt -1 NV", 64'(resp.fflags), 64'h10);
+
+    // Compares, classify, sign injection
+    model.vreg[10] = {VLEN{1'b1}};
+    void'(run(opv(6'b011000, 1, 5'd2, 5'd3, FVV, 5'd10)));
+    expect_value("vmfeq.vv bits", 64'(model.vreg[10][7:0]), 64'hf0);
+    void'(run(opv(6'b011101, 1, 5'd3, 5'd1, FVF, 5'd10), 64'hffff_ffff_3f80_0000));
+    expect_value("vmfgt.vf bits", 64'(model.vreg[10][7:0]), 64'hff);
+    void'(run(opv(6'b010011, 1, 5'd6, 5'd16, FVV, 5'd11)));
+    expect_elem("vfclass +0", 11, 0, 32, 32'h10);
+    void'(run(opv(6'b001001, 1, 5'd2, 5'd1, FVF, 5'd11), 64'hffff_ffff_0000_0000));
+    expect_elem("vfsgnjn.vf", 11, 0, 32, 32'hbf80_0000);
+
+    // Conversions, frm from the core, rtz from the instruction
+    fill(12, 16, 32, 32'h4020_0000, 0);
+    resp = run(opv(6'b010010, 1, 5'd12, 5'd1, FVV, 5'd13), 0, 0, 3'd0);
+    expect_elem("vfcvt.x.f rne", 13, 0, 32, 2);
+    expect_value("vfcvt.x.f NX", 64'(resp.fflags), 64'h01);
+    void'(run(opv(6'b010010, 1, 5'd12, 5'd1, FVV, 5'd13), 0, 0, 3'd3));
+    expect_elem("vfcvt.x.f rup", 13, 0, 32, 3);
+    void'(run(opv(6'b010010, 1, 5'd12, 5'd7, FVV, 5'd13), 0, 0, 3'd3));
+    expect_elem("vfcvt.rtz.x.f", 13, 0, 32, 2);
+    fill(14, 8, 64, 64'h3ff0_0000_0400_0000, 0);
+    resp = run(opv(6'b010010, 1, 5'd14, 5'd21, FVV, 5'd16));
+    expect_elem("vfncvt.rod.f.f.w", 16, 0, 32, 32'h3f80_0001);
+    expect_value("vfncvt.rod NX", 64'(resp.fflags), 64'h01);
+    void'(run(opv(6'b010010, 1, 5'd14, 5'd20, FVV, 5'd16)));
+    expect_elem("vfncvt.f.f.w rne", 16, 0, 32, 32'h3f80_0000);
+
+    // Zvfh 8-bit integer forms
+    set_vtype(E8, MF2, 4);
+    model.write_elem(17, 0, 8, 8'hfd);
+    void'(run(opv(6'b010010, 1, 5'd17, 5'd11, FVV, 5'd18)));
+    expect_elem("vfwcvt.f.x.v e8", 18, 0, 16, 16'hc200);
+    model.write_elem(19, 0, 16, 16'h5cb0);
+    resp = run(opv(6'b010010, 1, 5'd19, 5'd17, FVV, 5'd20));
+    expect_elem("vfncvt.x.f.w e8 saturates", 20, 0, 8, 8'h7f);
+    expect_value("vfncvt.x.f.w e8 NV", 64'(resp.fflags), 64'h10);
+    expect_illegal("vfadd at e8", opv(6'b000000, 1, 5'd2, 5'd3, FVV, 5'd4));
+    expect_illegal("vfwcvt.f.f at e8", opv(6'b010010, 1, 5'd17, 5'd12, FVV, 5'd18));
+
+    // Widening
+    set_vtype(E16, M1, 4);
+    fill(2, 32, 16, 16'h3c00, 0);
+    void'(run(opv(6'b110000, 1, 5'd2, 5'd2, FVV, 5'd4)));
+    expect_elem("vfwadd.vv", 4, 0, 32, 32'h4000_0000);
+    fill(6, 16, 32, 32'h3f80_0000, 0);
+    void'(run(opv(6'b111100, 1, 5'd2, 5'd2, FVV, 5'd6)));
+    expect_elem("vfwmacc.vv", 6, 3, 32, 32'h4000_0000);
+    void'(run(opv(6'b110100, 1, 5'd6, 5'd1, FVF, 5'd8), 64'hffff_ffff_ffff_3c00));
+    expect_elem("vfwadd.wf", 8, 0, 32, 32'h4040_0000);
+    void'(run(opv(6'b010011, 1, 5'd2, 5'd5, FVV, 5'd10)));
+    expect_elem("vfrec7 1.0 e16", 10, 0, 16, 16'h3bf8);
+    set_vtype(E32, M1, 4);
+    fill(2, 16, 32, 32'h3f80_0000, 0);
+    void'(run(opv(6'b010011, 1, 5'd2, 5'd5, FVV, 5'd10)));
+    expect_elem("vfrec7 1.0 e32", 10, 0, 32, 32'h3f7f_0000);
+
+    // Legality: frm, SEW, overlap
+    expect_illegal("vfadd frm 5", opv(6'b000000, 1, 5'd2, 5'd3, FVV, 5'd4), 0, 3'd5);
+    expect_illegal("vfsgnj frm 7", opv(6'b001000, 1, 5'd2, 5'd3, FVV, 5'd4), 0, 3'd7);
+    expect_illegal("vfwadd vd low part of vs2", opv(6'b110000, 1, 5'd4, 5'd2, FVV, 5'd4));
+    set_vtype(E64, M1, 4);
+    expect_illegal("vfwadd at e64", opv(6'b110000, 1, 5'd2, 5'd3, FVV, 5'd4));
+    expect_illegal("vfncvt.f.f.w at e64", opv(6'b010010, 1, 5'd2, 5'd20, FVV, 5'd4));
+
+    // vl 0: no flags, no writes
+    void'(run(vsetivli(5'd1, 5'd0, 10'(vtypei(E32, M1)))));
+    model.vreg[7] = {VLEN{1'b1}};
+    resp = run(opv(6'b100000, 1, 5'd2, 5'd6, FVV, 5'd7));
+    expect_value("vfdiv vl 0 flags", 64'(resp.fflags), 0);
+    expect_value("vfdiv vl 0 writes", 64'(model.vreg[7] == {VLEN{1'b1}}), 1);
+  endtask
+
+
+  // ------------------------------------------------------------------
+  // The model alone against a Spike replay (+replay, +image). Instructions
+  // of units the model does not execute take Spike's effects instead.
+
+  function automatic bit [63:0] model_csr(int number);
+    case (number)
+      12'h008: return 64'(model.vstart);
+      12'h009: return 64'(model.vxsat);
+      12'h00a: return 64'(model.vxrm);
+      12'h00f: return {61'd0, model.vxrm, model.vxsat};
+      12'hc20: return 64'(model.vl);
+      12'hc21: return model.vtype;
+      default: return 64'(VLENB);
+    endcase
+  endfunction
+
+  task automatic test_spike();
+    string     replay_path;
+    string     image_path;
+    string     line;
+    string     token;
+    int        fd;
+    int        count = 0;
+    bit        skip = 1'b0;
+    bit [47:0] address = '0;
+    ref_resp_t resp;
+    string     where;
+
+    if (!$value$plusargs("replay=%s", replay_path)) fail("+replay=<file> is required");
+    if (!$value$plusargs("image=%s", image_path)) fail("+image=<file> is required");
+    model.built = UNITS_BUILT;
+    model.built[UNIT_IMUL] = 1'b1;
+    model.built[UNIT_FMA] = 1'b1;
+    model.built[UNIT_FDIV] = 1'b1;
+    model.fixed_point_built = 1'b1;
+    for (int k = 0; k < 4; k++)
+      model.map_page(64'h8000_0000 + 64'(k * (1 << 21)), 48'h8000_0000 + 48'(k * (1 << 21)),
+                     1'b1, TLB_OK);
+
+    fd = $fopen(image_path, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot open image %s", image_path));
+      return;
+    end
+    while ($fscanf(fd, "%s", token) == 1) begin
+      if (token.substr(0, 0) == "@") void'($sscanf(token, "@%h", address));
+      else begin
+        model.mem[address] = 8'(token.atohex());
+        address++;
+      end
+    end
+    $fclose(fd);
+
+    fd = $fopen(replay_path, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot open replay %s", replay_path));
+      return;
+    end
+    while ($fgets(line, fd) > 0) begin
+      bit [31:0]     insn;
+      bit [63:0]     first;
+      bit [63:0]     second;
+      bit [2:0]      frm;
+      bit [VLEN-1:0] value;
+      int            number;
+      int            size;
+      int            logged;
+      case (line.substr(0, 0))
+        "I": begin
+          ref_insn_t d;
+          void'($sscanf(line, "I %h %h %h %h", insn, first, second, frm));
+          d = model.decode(insn);
+          where = $sformatf("replay instruction %0d (%08h)", count, insn);
+          count++;
+          skip = d.kind == KIND_ARITH && !(d.unit inside {UNIT_IALU, UNIT_IMUL, UNIT_FMA,
+                                                          UNIT_FDIV});
+          if (!skip) begin
+            resp = run(insn, first, second, frm);
+            if (resp.trap) fail($sformatf("%s: model traps with cause %0d, Spike retired it",
+                                          where, resp.cause));
+          end else begin
+            model.vstart = '0;
+          end
+        end
+        "V": begin
+          void'($sscanf(line, "V %d %h", number, value));
+          if (skip) model.vreg[number] = value;
+          else if (model.vreg[number] != value)
+            fail($sformatf("%s: v%0d model %h Spike %h", where, number, model.vreg[number],
+                           value));
+        end
+        "C": begin
+          void'($sscanf(line, "C %h %h", number, first));
+          if (!skip && model_csr(number) != first)
+            fail($sformatf("%s: CSR %03h model %h Spike %h", where, number, model_csr(number),
+                           first));
+        end
+        "X": begin
+          void'($sscanf(line, "X %h", first));
+          if (!skip && resp.scalar != first)
+            fail($sformatf("%s: scalar model %h Spike %h", where, resp.scalar, first));
+        end
+        "W": begin
+          bit [63:0] seen = '0;
+          void'($sscanf(line, "W %h %d %h", first, size, second));
+          for (int b = 0; b < size; b++) begin
+            if (skip) model.mem[first[47:0]+48'(b)] = second[8*b+:8];
+            seen[8*b+:8] = model.read_byte(first[47:0] + 48'(b));
+          end
+          if (seen != second)
+            fail($sformatf("%s: memory %h model %h Spike %h", where, first, seen, second));
+        end
+        "S": begin
+          void'($sscanf(line, "S %h %d %h", first, size, second));
+          for (int b = 0; b < size; b++) model.mem[first[47:0]+48'(b)] = second[8*b+:8];
+        end
+        "F": begin
+          void'($sscanf(line, "F %h %h %d", first, second, logged));
+          if (!skip && ((first[4:0] | resp.fflags) != second[4:0] ||
+                        (resp.fflags != 0) != (logged != 0)))
+            fail($sformatf("%s: fflags model %b, Spike %b before and %b after (logged %0d)",
+                           where, resp.fflags, first[4:0], second[4:0], logged));
+        end
+        default: ;
+      endcase
+      if (errors > 20) break;
+    end
+    $fclose(fd);
+    if (count == 0) fail("replay holds no instruction");
+    $display("checked %0d instructions against Spike", count);
+  endtask
+
   // ------------------------------------------------------------------
 
   initial begin
@@ -790,7 +1336,8 @@ module tb_ref;
     errors = 0;
 
     begin
-      string tests[$] = '{"vset", "csr", "legal", "int", "mask_tail", "load", "store"};
+      string tests[$] = '{"vset", "csr", "legal", "int", "mask_tail", "load", "store", "imul",
+                          "fixed", "fp", "spike"};
       bit known = 0;
       foreach (tests[k]) begin
         if (test_name != "all" && test_name != tests[k]) continue;
@@ -803,7 +1350,11 @@ module tb_ref;
           "int": test_int();
           "mask_tail": test_mask_tail();
           "load": test_load();
-          default: test_store();
+          "store": test_store();
+          "imul": test_imul();
+          "fixed": test_fixed();
+          "fp": test_fp();
+          default: test_spike();
         endcase
       end
       if (!known) fail($sformatf("unknown test %s", test_name));

@@ -1,3 +1,5 @@
 +incdir+rtl
+rtl/mvu_pkg.sv
 dv/ref/mvu_ref_fp_pkg.sv
+dv/ref/mvu_ref_pkg.sv
 dv/unit/ref/tb_ref_fp.sv
