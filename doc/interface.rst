@@ -389,7 +389,10 @@ Illegal instructions
   ``vstart`` (see `Memory faults`_ for what ``vstart`` counts).
 * Every FP vector instruction raises illegal instruction when ``frm`` is 5, 6
   or 7, even if it does not round (for example ``vfsgnj``, ``vfmv.f.s``,
-  ``vfmv.s.f``, ``vfmv.v.f`` and ``vfmerge.vfm``), and when SEW is 8.
+  ``vfmv.s.f``, ``vfmv.v.f`` and ``vfmerge.vfm``), and when SEW is 8, except
+  the Zvfh conversions between FP16 and 8-bit integers (``vfwcvt.f.x.v``,
+  ``vfwcvt.f.xu.v``, ``vfncvt.x.f.w``, ``vfncvt.xu.f.w`` and their ``rtz``
+  forms).
 * An illegal instruction traps with ``tval`` = the instruction bits and
   ``vstart`` unchanged.
 
@@ -459,8 +462,16 @@ faulting element i stops it.
      - 13 load, 15 store
      - element virtual address
 
-Alignment is checked before translation, so a misaligned element in an
-unmapped page raises address-misaligned. The elements below i are written
+The pre-pass looks at active elements only, in element order, and the first
+one that would trap decides the trap. For that element alignment is checked
+before translation, as Spike does without Zicclsm. An element whose address
+is not a multiple of EEW/8 raises address-misaligned with ``tval`` its own
+address, even if its page would give a page or access fault and even if it
+straddles a page boundary. Every element of a unit-stride access has the
+alignment of the base, so a misaligned access traps at its first active
+element without a TLB request. For example a masked ``vle32.v`` at 0x2ffa
+whose first active element is element 3 traps with ``tval`` 0x3006 and
+``vstart`` 3. The elements below i are written
 (for segments, also the earlier fields of segment i), ``vstart`` becomes i and
 nothing younger is executed. Mask loads and stores (``vlm.v``, ``vsm.v``) have
 EEW 8 and cannot be misaligned.
@@ -494,16 +505,23 @@ The core raises ``kill_i`` for one cycle after it has taken a trap response,
 or to take an interrupt. It may raise it in the cycle in which it takes the
 trap response. It never raises ``kill_i`` again before ``kill_done_o``.
 
+The block registers ``kill_i``, and the kill takes effect in the cycle after
+it, the flush cycle. Everything the block does in the cycle of ``kill_i``
+itself stands, and the flush is decided from the state at the end of that
+cycle.
+
 An instruction is committed once it has been decoded, every older memory
 instruction has cleared its translation pre-pass and, for a memory
 instruction, its own pre-pass has cleared. The oldest memory instruction whose
 pre-pass has not cleared also counts as committed once it has moved any
-element, or once its pre-pass has found a trapping fault. A store has moved
-from the first cycle in which ``axi_aw_valid_o`` is high for its first burst,
-whether or not that burst has been transferred, and a load from its first
-register write. The block does not raise the first burst of an uncommitted
-store in a cycle where ``kill_i`` is high, so a kill in that cycle flushes the
-store before it writes anything.
+element, or once its pre-pass has found a trapping fault. A load has moved
+from its first register write. A store has moved from the cycle in which its
+first burst is granted, which is the cycle before ``axi_aw_valid_o`` rises
+for that burst, because the AW channel is driven from a register. The block
+grants no first burst and makes no first register write in the flush cycle.
+So with ``kill_i`` in cycle t, a store whose first AWVALID rises in cycle
+t + 1 or earlier has moved and responds, and a store that would raise it in
+cycle t + 2 or later is flushed before it writes anything.
 
 A kill flushes every instruction not yet decoded (those in the issue queue
 and in the decode stages) and every uncommitted instruction. Which
@@ -512,16 +530,39 @@ instructions get no response and leave no trace in registers, CSRs or memory.
 Committed instructions complete and respond as usual, so responses, including
 a trap response, can arrive between ``kill_i`` and ``kill_done_o``. In
 particular a store whose first burst has been raised always responds.
-``kill_done_o`` is a one-cycle pulse at least one cycle after ``kill_i``. It
-comes once the response of the last committed instruction has been
-transferred and no translation request is outstanding, including those of a
-flushed pre-pass and of a pre-pass that stopped at a fault. The core must keep
-taking responses in the meantime.
+``kill_done_o`` is a one-cycle pulse, at the earliest in the second cycle
+after ``kill_i``. It comes once the response of the last committed
+instruction has been transferred and no translation request is outstanding,
+including those of a flushed pre-pass and of a pre-pass that stopped at a
+fault. The core must keep taking responses in the meantime.
+
+The issue port around a kill behaves as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cycle
+     - Instruction presented on the issue port
+   * - ``kill_i`` high
+     - ``issue_ready_o`` is as usual. An instruction transferred in this
+       cycle is discarded and gets no response.
+   * - After ``kill_i``, through ``kill_done_o``
+     - ``issue_ready_o`` is low. The instruction is held by the handshake.
+   * - After ``kill_done_o``
+     - ``issue_ready_o`` is high again. The instruction is accepted and
+       decoded against the CSR values left by the last retired instruction.
+
+For example, take vl = 8 and a ``vle32.v`` whose pre-pass is still waiting
+for the TLB, followed by ``vsetvli t0, a0, e32, m1`` with a0 = 3, and then a
+kill. If the core presents ``csrr t1, vl`` in the cycle of ``kill_i`` and it
+is transferred, it gets no response. If the core presents it in the cycle
+after ``kill_i``, it is accepted in the cycle after ``kill_done_o`` and
+returns 8, because the load and the ``vsetvli`` were flushed.
 
 At ``kill_done_o`` the instructions that got a response form a prefix of the
 accepted ones, and the core counts every other accepted instruction as
-flushed. From the cycle after ``kill_done_o`` the block accepts instructions
-again, decoded against the CSR values left by the last retired instruction.
+flushed.
 
 A detected trap (an illegal instruction at decode, or a fault found by a
 pre-pass) stops everything younger. Nothing younger than the trapping
@@ -759,11 +800,11 @@ Where requests meet
        after ``kill_done_o``.
    * - Two faulting memory instructions in a row
      - Only the older responds, with its trap. The kill flushes the younger.
-   * - Kill in the cycle an uncommitted store would raise its first write
-       burst
-     - The burst is not raised and the store is flushed. A kill in any
-       later cycle finds the store committed, and it responds before
-       ``kill_done_o``.
+   * - Kill two or more cycles before an uncommitted store would raise
+       its first AWVALID
+     - The burst is not raised and the store is flushed. A kill one cycle
+       before the first AWVALID or later finds the store committed, and it
+       responds before ``kill_done_o``.
    * - Response backpressure during a kill
      - ``kill_done_o`` waits until the committed responses are taken.
    * - Load and store to one address
@@ -794,4 +835,4 @@ Where requests meet
      - Accepted in the first cycle ``issue_ready_o`` is high, at the latest
        the second cycle after the release.
    * - Kill with nothing in flight
-     - ``kill_done_o`` follows one or more cycles later.
+     - ``kill_done_o`` follows two or more cycles later.

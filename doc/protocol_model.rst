@@ -71,7 +71,10 @@ interface specification and nothing more:
   response arrives one or more cycles later,
 * the commit pointer and its committed bit are registers in mvu_seq, set from
   ``prepass_valid`` and ``moved_valid``,
-* the flush is computed in the kill cycle from registered state,
+* the flush is computed in the kill cycle from registered state. The models
+  were written when ``kill_i`` acted directly. The block now registers it,
+  so the models' kill cycle is the block's flush cycle, the cycle after
+  ``kill_i``, and the models have not been run again since,
 * a load issues a read for a cleared page when it is committed or is the
   pointer, and only when no older store still has writes without a response,
 * the reorder buffer writes the register file in program and element order,
@@ -172,7 +175,9 @@ specification.
      - The move is the cycle the valid of the first write burst (AW) or of
        the first register-file write of a load group is raised, not its
        handshake. mvu_lsu_data raises neither for a slot in ``flush_o`` of
-       the same cycle.
+       the same cycle. In the RTL a store's move is the grant of its first
+       burst, one cycle before AWVALID shows at the port, because the AW
+       channel leaves a register.
      - A valid cannot be dropped before its handshake, so the action is
        irreversible from the cycle it is raised. Acting on the flush one cycle
        late lets a flushed store write memory.

@@ -4,7 +4,8 @@
 // Vector instructions then wait in a dispatch register for a slot in mvu_seq,
 // and every instruction takes a retire-table entry in program order. A trap
 // holds decode until the kill that follows it is done, and that kill re-syncs
-// the running copy from the architectural one.
+// the running copy from the architectural one. kill_i is registered at the
+// port, so a kill flushes in the cycle after kill_i, as mvu_seq does.
 `include "mvu_assert.svh"
 
 module mvu_issue
@@ -46,7 +47,7 @@ module mvu_issue
     return opcode == 7'b0000111 || opcode == 7'b0100111;
   endfunction
 
-  logic killing_q, kill_done_q;
+  logic kill_q, killing_q, kill_done_q;
   logic hold_illegal_q, hold_fault_q;
   logic ff_wait_q, ff_slot_valid_q;
   logic [SLOT_W-1:0] ff_slot_q;
@@ -68,7 +69,7 @@ module mvu_issue
   ) u_queue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .flush_i     (kill_i),
+      .flush_i     (kill_q),
       .push_valid_i(issue_valid_i && rst_ni && !killing_q),
       .push_ready_o(iq_push_ready),
       .push_data_i (issue_i),
@@ -105,7 +106,7 @@ module mvu_issue
   // A CSR access to vxsat or vcsr waits until every older instruction has retired
   assign pipe_empty = !d2_valid_q && !s3_valid_q && rt_empty;
 
-  assign d1_go = iq_valid && !kill_i && !killing_q && !hold_illegal_q && !hold_fault_q &&
+  assign d1_go = iq_valid && !killing_q && !hold_illegal_q && !hold_fault_q &&
       !ff_wait_q && (!d1_waits_retire || pipe_empty) && (!d2_valid_q || d2_advance);
   assign iq_pop = d1_go;
 
@@ -117,12 +118,12 @@ module mvu_issue
       .staged_o(d2_resolved)
   );
 
-  assign d2_advance = d2_valid_q && (!s3_valid_q || s3_fire) && !hold_fault_q && !kill_i;
+  assign d2_advance = d2_valid_q && (!s3_valid_q || s3_fire) && !hold_fault_q && !kill_q;
 
   // Dispatch register; vector entries leave through mvu_seq, the rest straight
   // into the retire table
   assign s3_vector = (s3_q.kind == KIND_VECTOR);
-  assign s3_open = s3_valid_q && !rt_full && !hold_fault_q && !kill_i;
+  assign s3_open = s3_valid_q && !rt_full && !hold_fault_q && !kill_q;
   assign disp_valid_o = s3_open && s3_vector;
   assign disp_uop_o = s3_q.uop;
   assign s3_fire = s3_vector ? (disp_valid_o && disp_ready_i) : s3_open;
@@ -150,7 +151,7 @@ module mvu_issue
       .empty_o       (rt_empty),
       .slot_info_i   (slot_info_i),
       .commit_ptr_i  (commit_ptr_i),
-      .kill_i        (kill_i),
+      .kill_i        (kill_q),
       .kill_done_i   (kill_done_q),
       .resp_valid_o  (resp_valid_o),
       .resp_ready_i  (resp_ready_i),
@@ -187,15 +188,16 @@ module mvu_issue
   logic [MemCountW-1:0] mem_count_d, mem_count_q;
   logic mem_in, mem_out;
 
-  assign mem_in = issue_valid_i && issue_ready_o && !kill_i && is_mem_opcode(issue_i.insn[6:0]);
+  assign mem_in = issue_valid_i && issue_ready_o && is_mem_opcode(issue_i.insn[6:0]);
   assign mem_out = s3_fire && s3_q.mem_opcode;
-  assign mem_count_d = kill_i ? '0 : mem_count_q + MemCountW'(mem_in) - MemCountW'(mem_out);
+  assign mem_count_d = kill_q ? '0 : mem_count_q + MemCountW'(mem_in) - MemCountW'(mem_out);
   assign mem_idle_o = (mem_count_q == '0);
 
   assign kill_done_o = kill_done_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      kill_q <= 1'b0;
       killing_q <= 1'b0;
       kill_done_q <= 1'b0;
       hold_illegal_q <= 1'b0;
@@ -211,7 +213,9 @@ module mvu_issue
       run_q <= run_d;
       mem_count_q <= mem_count_d;
 
-      // Kill handshake
+      // Kill handshake. Ready drops in the flush cycle, so an instruction
+      // presented there waits for kill done.
+      kill_q <= kill_i;
       if (kill_i) begin
         killing_q <= 1'b1;
       end else if (kill_done_q) begin
@@ -229,12 +233,12 @@ module mvu_issue
       end
 
       // Fault-only-first wait
-      if (kill_i || ff_resolved) begin
+      if (kill_q || ff_resolved) begin
         ff_wait_q <= 1'b0;
       end else if (d1_go && d1_dec.kind == KIND_VECTOR && d1_dec.ff) begin
         ff_wait_q <= 1'b1;
       end
-      if (kill_i || ff_resolved) begin
+      if (kill_q || ff_resolved) begin
         ff_slot_valid_q <= 1'b0;
       end else if (s3_fire && s3_vector && s3_q.ff) begin
         ff_slot_valid_q <= 1'b1;
@@ -242,14 +246,14 @@ module mvu_issue
       end
 
       // Pipeline valid bits
-      if (kill_i) begin
+      if (kill_q) begin
         d2_valid_q <= 1'b0;
       end else if (d1_go) begin
         d2_valid_q <= 1'b1;
       end else if (d2_advance) begin
         d2_valid_q <= 1'b0;
       end
-      if (kill_i) begin
+      if (kill_q) begin
         s3_valid_q <= 1'b0;
       end else if (d2_advance) begin
         s3_valid_q <= 1'b1;
@@ -269,8 +273,10 @@ module mvu_issue
   `MVU_ASSERT(KillDoneIsPulse, kill_done_o |=> !kill_done_o, clk_i, rst_ni)
   `MVU_ASSERT(KillDoneLeavesNothing, kill_done_o |-> rt_empty && !d2_valid_q && !s3_valid_q, clk_i,
               rst_ni)
-  `MVU_ASSERT(QueueEmptyWhileKilling, killing_q |-> iq_count == '0, clk_i, rst_ni)
-  `MVU_ASSERT(DispatchStable, s3_valid_q && !s3_fire && !kill_i |=> $stable(disp_uop_o), clk_i,
+  `MVU_ASSERT(QueueEmptyAfterFlush, killing_q && !kill_q |-> iq_count == '0, clk_i, rst_ni)
+  `MVU_ASSERT(FlushInsideKill, kill_q |-> killing_q, clk_i, rst_ni)
+  `MVU_ASSERT(NoDecodeInFlush, d1_go |-> !kill_q, clk_i, rst_ni)
+  `MVU_ASSERT(DispatchStable, s3_valid_q && !s3_fire && !kill_q |=> $stable(disp_uop_o), clk_i,
               rst_ni)
   `MVU_ASSERT(DispatchOnlyVector, disp_valid_o |-> s3_q.kind == KIND_VECTOR, clk_i, rst_ni)
   `MVU_ASSERT(DispatchOnlyBuilt, disp_valid_o |-> BuiltUnits[disp_uop_o.unit], clk_i, rst_ni)

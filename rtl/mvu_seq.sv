@@ -3,7 +3,8 @@
 // its unit accepts it, and the slot stays until the instruction has both
 // retired and completed. Compute uops are held while any memory slot has an
 // open pre-pass, so only memory slots can be uncommitted and a kill flushes
-// nothing else. Operand requests are gated by the scoreboard in mvu_seq_sb.
+// nothing else. The kill is registered at the port and flushes in the cycle
+// after kill_i. Operand requests are gated by the scoreboard in mvu_seq_sb.
 `include "mvu_assert.svh"
 
 module mvu_seq
@@ -85,7 +86,19 @@ module mvu_seq
   slot_result_t result_q[NUM_SLOTS];
   slot_result_t result_d[NUM_SLOTS];
 
+  // Kill, registered at the port
+  logic kill_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kill_q <= 1'b0;
+    end else begin
+      kill_q <= kill_i;
+    end
+  end
+
   // Commit pointer
+  slot_mask_t trap_open;
   slot_mask_t open_prepass;
   slot_mask_t pointer;
   slot_mask_t younger_than_pointer;
@@ -94,7 +107,12 @@ module mvu_seq
   logic pointer_committed;
   logic [SLOT_W-1:0] pointer_slot;
 
-  assign open_prepass  = valid_q & mem_q & (~prepass_done_q | fault_q);
+  // A faulted slot is the pointer and holds dispatch only until the kill that
+  // follows its fault has flushed. It can stay valid after that while it
+  // writes the elements below the fault, and then it must neither hold
+  // dispatch nor cut the retire table at the next kill.
+  assign trap_open = valid_q & fault_q & ~killed_q;
+  assign open_prepass = valid_q & mem_q & (~prepass_done_q | trap_open);
   assign pointer_valid = |open_prepass;
 
   always_comb begin
@@ -120,8 +138,10 @@ module mvu_seq
   assign commit_ptr_o.slot = pointer_slot;
   assign commit_ptr_o.committed = pointer_committed;
 
-  assign flush_o.valid = kill_i;
-  assign flush_o.slots = kill_i ? flush_slots : '0;
+  // The flush cycle is the cycle after kill_i. Moves raised in the kill_i
+  // cycle are already in moved_q, so their slots count as committed here.
+  assign flush_o.valid = kill_q;
+  assign flush_o.slots = kill_q ? flush_slots : '0;
 
   // Free slot choice
   logic free_any;
@@ -150,11 +170,11 @@ module mvu_seq
   logic disp_fire;
   logic [NUM_UNITS-1:0] uop_unit;
 
-  assign any_fault = ((valid_q & fault_q) != '0);
+  assign any_fault = (trap_open != '0);
   assign uop_is_mem = (disp_uop_i.unit == UNIT_LSU);
   assign uop_unit = (32'(disp_uop_i.unit) < NUM_UNITS) ? (NUM_UNITS'(1) << disp_uop_i.unit) : '0;
 
-  assign dispatch_allowed = disp_valid_i && free_any && !kill_i && !any_fault &&
+  assign dispatch_allowed = disp_valid_i && free_any && !kill_q && !any_fault &&
       (uop_is_mem || !pointer_valid);
 
   assign unit_disp_valid_o = dispatch_allowed ? uop_unit : '0;
@@ -186,7 +206,7 @@ module mvu_seq
   assign retire_set = retire_valid_i ? slot_bit(retire_slot_i) : '0;
   assign prepass_set = prepass_valid_i ? slot_bit(prepass_i.slot) : '0;
   assign moved_set = moved_valid_i ? slot_bit(moved_slot_i) : '0;
-  assign flush_set = kill_i ? flush_slots : '0;
+  assign flush_set = kill_q ? flush_slots : '0;
 
   // A faulted slot stays until it has seen a kill. While it is in the table it
   // is the commit pointer, so the kill that follows its trap response flushes
@@ -206,7 +226,7 @@ module mvu_seq
     fault_d = fault_q;
     trim_d = trim_q;
     moved_d = moved_q | moved_set;
-    killed_d = kill_i ? (killed_q | valid_q) : killed_q;
+    killed_d = kill_q ? (killed_q | valid_q) : killed_q;
     result_d = result_q;
 
     if (prepass_valid_i) begin
@@ -389,9 +409,11 @@ module mvu_seq
               clk_i, rst_ni)
 
   // Kill
+  `MVU_ASSERT(NoDispatchInFlush, disp_fire |-> !kill_q, clk_i, rst_ni)
   `MVU_ASSERT(NoMoveOfFlushedSlot, moved_valid_i |-> !flush_set[moved_slot_i], clk_i, rst_ni)
   `MVU_ASSERT(FlushOnlyMemSlots, (flush_set & ~(valid_q & mem_q)) == '0, clk_i, rst_ni)
   `MVU_ASSERT(FlushNothingRetired, (flush_set & retired_q) == '0, clk_i, rst_ni)
+  `MVU_ASSERT(FlushNothingMoved, (flush_set & moved_q) == '0, clk_i, rst_ni)
 
   // Outputs known
   `MVU_ASSERT_KNOWN(DispReadyKnown, disp_ready_o, clk_i, rst_ni)

@@ -78,6 +78,29 @@ module issue_bench
     errors++;
   endfunction
 
+  // What the design and the stub are waiting on, printed when a wait times out
+  function automatic void dump_state();
+    $display("  cycle %0d: queue %0d, decode %0d, dispatch register %0d, ready %0d", cycle,
+             dut.iq_count, dut.d2_valid_q, dut.s3_valid_q, issue_ready);
+    $display("  holds: illegal %0d fault %0d ff %0d retire-wait %0d, killing %0d flush %0d",
+             dut.hold_illegal_q, dut.hold_fault_q, dut.ff_wait_q,
+             dut.d1_waits_retire && !dut.pipe_empty, dut.killing_q, dut.kill_q);
+    $display("  dispatch valid %0d ready %0d, response valid %0d ready %0d, lsu busy %0d",
+             disp_valid, disp_ready, resp_valid, resp_ready, lsu_kill_busy);
+    $display("  retire table %0d entries, head kind %0d slot %0d blocked %0d", dut.u_retire.count,
+             dut.u_retire.head.kind, dut.u_retire.head.slot, dut.u_retire.block_q);
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (s_valid[slot]) begin
+        $display(
+            "  stub slot %0d: mem %0d retired %0d complete %0d prepass %0d fault %0d moved %0d",
+            slot, s_mem[slot], s_retired[slot], s_complete[slot], s_pp_done[slot], s_fault[slot],
+            s_moved[slot]);
+      end
+    end
+    $display("  pointer valid %0d slot %0d committed %0d, %0d responses owed", commit_ptr.valid,
+             commit_ptr.slot, commit_ptr.committed, issued.size());
+  endfunction
+
   // Stub sequencer. Each dispatched uop takes the next scripted behaviour, or
   // a default one when none is queued.
   typedef struct {
@@ -98,6 +121,9 @@ module issue_bench
   int unsigned ready_percent = 100;
   bit disp_gate;
   int cycle;
+
+  // The design registers kill_i and flushes in the next cycle, and so does the stub
+  logic kill_q;
 
   logic s_valid[NUM_SLOTS], s_mem[NUM_SLOTS], s_retired[NUM_SLOTS], s_moved[NUM_SLOTS];
   logic s_complete[NUM_SLOTS], s_pp_done[NUM_SLOTS], s_fault[NUM_SLOTS], s_trim[NUM_SLOTS];
@@ -186,9 +212,11 @@ module issue_bench
         s_behavior[slot] <= default_behavior();
         s_age[slot] <= 0;
       end
-      cycle <= 0;
+      cycle  <= 0;
+      kill_q <= 1'b0;
     end else begin
-      cycle <= cycle + 1;
+      cycle  <= cycle + 1;
+      kill_q <= kill;
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
         if (s_valid[slot]) begin
           if (s_mem[slot] && !s_pp_done[slot] && cycle >= s_pp_at[slot]) begin
@@ -211,8 +239,8 @@ module issue_bench
         s_retired[retire_slot] <= 1'b1;
       end
 
-      // Kill: flush from the registered state, as mvu_seq does
-      if (kill) begin
+      // Kill: flush from the registered state in the cycle after kill_i, as mvu_seq does
+      if (kill_q) begin
         for (int slot = 0; slot < NUM_SLOTS; slot++) begin
           if (s_valid[slot] && commit_ptr.valid && (s_age[slot] > pointer_age ||
               (SLOT_W'(slot) == commit_ptr.slot && !commit_ptr.committed))) begin
@@ -240,7 +268,7 @@ module issue_bench
         dispatch_count <= dispatch_count + 1;
         uops.push_back(disp_uop);
       end
-      if (disp_valid && disp_ready && kill) fail("dispatch in the kill cycle");
+      if (disp_valid && disp_ready && kill_q) fail("dispatch in the flush cycle");
     end
   end
 
@@ -275,6 +303,7 @@ module issue_bench
             commit_ptr.slot,
             commit_ptr.committed
         );
+      if (kill_q) $display("%0d flush", cycle);
       if (kill_done) $display("%0d kill done", cycle);
     end
   end
@@ -336,6 +365,7 @@ module issue_bench
       #1;
       if (++waited > 2000) begin
         fail("issue port stuck");
+        dump_state();
         break;
       end
     end
@@ -357,6 +387,7 @@ module issue_bench
       @(negedge clk);
       if (++waited > 3000) begin
         fail($sformatf("no response for tag %0d", tag));
+        dump_state();
         found = '0;
         return;
       end
@@ -382,6 +413,7 @@ module issue_bench
       @(negedge clk);
       if (waited > 3000) begin
         fail("no kill done");
+        dump_state();
         return;
       end
     end
@@ -715,6 +747,75 @@ module issue_bench
     if (r.scalar != 64'd8) fail("vl after kills");
   endtask
 
+  // The kill takes effect in the cycle after kill_i. An instruction
+  // transferred in the kill_i cycle is discarded, and one presented in the
+  // next cycle meets a low ready and is taken after kill done, decoded against
+  // the architectural CSRs.
+  task automatic test_kill_cycle();
+    logic [TAG_W-1:0] tags[3];
+    logic [TAG_W-1:0] in_kill_tag, after_kill_tag;
+    resp_t r;
+    int dones, waited;
+
+    for (int gap = 0; gap < 3; gap++) begin
+      set_vtype(64'h10, 64'd8);
+      responses.delete();
+
+      // An uncleared load, and a vsetvli and a vadd behind it
+      behaviors.push_back(behavior(5, 300, -1, PP_CLEAR, 0));
+      issue(Vle32, 64'h1000, '0, 3'd0, tags[0]);
+      issue(VsetvliE32, 64'd3, '0, 3'd0, tags[1]);
+      issue(VaddVv, '0, '0, 3'd0, tags[2]);
+      wait_cycles(6 + gap);
+      dones = kill_dones;
+
+      // Kill, with an instruction transferred in the same cycle
+      @(negedge clk);
+      kill = 1'b1;
+      issue_valid = 1'b1;
+      issue_req = '{insn: CsrrVl, rs1: '0, rs2: '0, frm: '0, tag: next_tag};
+      in_kill_tag = next_tag;
+      next_tag++;
+      #1;
+      if (!issue_ready) fail("ready low in the kill_i cycle");
+
+      // The cycle after: ready is low and the core keeps presenting
+      @(negedge clk);
+      kill = 1'b0;
+      issue_req = '{insn: CsrrVl, rs1: '0, rs2: '0, frm: '0, tag: next_tag};
+      after_kill_tag = next_tag;
+      next_tag++;
+      #1;
+      if (issue_ready) fail("ready high in the cycle after kill_i");
+      if (disp_valid) fail("dispatch offered in the flush cycle");
+      waited = 0;
+      while (!issue_ready) begin
+        @(negedge clk);
+        #1;
+        if (issue_ready && kill_dones == dones) fail("ready high before kill done");
+        if (++waited > 3000) begin
+          fail("instruction after the kill never taken");
+          dump_state();
+          break;
+        end
+      end
+      @(negedge clk);
+      issue_valid = 1'b0;
+
+      wait_response(after_kill_tag, r);
+      if (r.scalar != 64'd8) begin
+        fail($sformatf("vl read after the kill %0d, expected 8 (vsetvli flushed)", r.scalar));
+      end
+      wait_cycles(10);
+      if (responded(in_kill_tag)) fail("instruction transferred in the kill_i cycle responded");
+      if (responded(tags[0]) || responded(tags[1]) || responded(tags[2])) begin
+        fail("instruction behind the uncleared load responded");
+      end
+      if (kill_dones != dones + 1) fail("one kill done per kill");
+      if (errors != 0) return;
+    end
+  endtask
+
   // An illegal instruction and a faulting load stop everything younger until
   // the kill is done
   task automatic test_trap_hold();
@@ -883,6 +984,7 @@ module issue_bench
       "widen_overlap": test_widen_overlap();
       "unbuilt": test_unbuilt();
       "kill": test_kill();
+      "kill_cycle": test_kill_cycle();
       "trap_hold": test_trap_hold();
       "r5_vxsat": test_r5();
       "r7_kill_trap": test_r7();

@@ -30,6 +30,10 @@ module tb_issue;
   initial begin
     repeat (400000) @(posedge clk);
     $display("TEST FAILED: watchdog");
+    $display("all units:");
+    all_units.dump_state();
+    $display("shipped units:");
+    shipped.dump_state();
     $fatal(1);
   end
 

@@ -188,6 +188,8 @@ module tb_seq;
     commit_ptr_t commit_ptr;
     logic retire_valid = '0;
     logic [SLOT_W-1:0] retire_slot = '0;
+    // kill_in is the kill_i port; kill marks the flush cycle, the cycle after it
+    logic kill_in = '0;
     logic kill = '0;
     flush_t flush;
     logic [NUM_UNITS-1:0] unit_disp_valid = '0;
@@ -267,6 +269,8 @@ module tb_seq;
     int last_progress = 0;
     int last_kill = -100;
     int kill_at = -1;
+    bit kill_pending = 0;
+    insn_c kill_on_move = null;
     int resume_at = 0;
     bit trap_pending = 0;
     int failures = 0;
@@ -665,7 +669,8 @@ module tb_seq;
       model_ptr_valid = 1'b0;
       model_ptr = null;
       foreach (live[index]) begin
-        if (live[index].mem && (!live[index].pp_done || live[index].fault)) begin
+        if (live[index].mem && (!live[index].pp_done ||
+                                (live[index].fault && !live[index].survived))) begin
           model_ptr_valid = 1'b1;
           model_ptr = live[index];
           break;
@@ -688,7 +693,7 @@ module tb_seq;
     endfunction
 
     function automatic bit model_any_fault();
-      foreach (live[index]) if (live[index].fault) return 1'b1;
+      foreach (live[index]) if (live[index].fault && !live[index].survived) return 1'b1;
       return 1'b0;
     endfunction
 
@@ -698,7 +703,7 @@ module tb_seq;
       foreach (live[index]) begin
         insn_c other = live[index];
         if (other.id >= insn.id) break;
-        if (other.mem && (!other.pp_done || other.fault)) return 0;
+        if (other.mem && (!other.pp_done || (other.fault && !other.survived))) return 0;
       end
       if (insn.pp_done) return insn.limit;
       return insn.partial;
@@ -722,6 +727,8 @@ module tb_seq;
       retire_valid = 1'b0;
       retire_slot = '0;
       kill = 1'b0;
+      kill_in = 1'b0;
+      kill_pending = 1'b0;
       unit_disp_ready = '0;
       rq_valid = '0;
       vrf_rq_ready = '0;
@@ -740,17 +747,23 @@ module tb_seq;
       end
     endfunction
 
+    // The sequencer registers kill_i, so the flush of a kill raised in one
+    // cycle is computed in the next from the state the kill cycle left
     function automatic void plan_kill();
-      kill = 1'b0;
+      kill = kill_pending;
+      kill_pending = 1'b0;
+      kill_in = 1'b0;
       find_pointer();
-      flush_expect = '0;
-      if (kill_at == cycle || (kill_at < 0 && p_kill_permille > 0 && cycle - last_kill > 8 && rnd(
+      flush_expect = kill ? model_flush_set() : '0;
+      if (kill && kill_at == cycle) kill_at = cycle + 1;
+      if (!kill && (kill_at == cycle || (kill_at < 0 && p_kill_permille > 0 &&
+                                         cycle - last_kill > 8 && rnd(
               1000
-          ) < p_kill_permille && !trap_pending)) begin
-        kill = 1'b1;
+          ) < p_kill_permille && !trap_pending))) begin
+        kill_in = 1'b1;
+        kill_pending = 1'b1;
         kill_at = -1;
         last_kill = cycle;
-        flush_expect = model_flush_set();
       end
     endfunction
 
@@ -1369,6 +1382,7 @@ module tb_seq;
       end
       trap_pending = 1'b0;
       kill_at = -1;
+      kill_pending = 1'b0;
       generated = 0;
     endfunction
 
@@ -1454,6 +1468,27 @@ module tb_seq;
     // State of every live instruction, printed when the run hangs
     function automatic void dump_state();
       find_pointer();
+      $display("  waiting at cycle %0d, %0d live, last progress at %0d", cycle, live.size(),
+               last_progress);
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        if (slot_info[slot].valid) begin
+          $display("  dut slot %0d: complete %0d prepass %0d fault %0d trim %0d owner %0d", slot,
+                   slot_info[slot].complete, slot_info[slot].prepass_done, slot_info[slot].fault,
+                   slot_info[slot].trim, (slot_owner[slot] != null) ? slot_owner[slot].id : -1);
+        end
+      end
+      $display("  dut pointer valid %0d slot %0d committed %0d, unit offer %b ready %b",
+               commit_ptr.valid, commit_ptr.slot, commit_ptr.committed, unit_disp_valid,
+               unit_disp_ready);
+      for (int index = 0; index < NUM_WP; index++) begin
+        if (write_pipe[index].size() > 0 || cpl_queue[index].size() > 0) begin
+          $display("  write port %0d: %0d writes, %0d completions queued", index,
+                   write_pipe[index].size(), cpl_queue[index].size());
+        end
+      end
+      if (pp_queue.size() > 0) begin
+        $display("  pre-pass head %0d ready at %0d", pp_queue[0].id, pp_queue[0].pp_ready_at);
+      end
       foreach (live[index]) begin
         insn_c insn = live[index];
         $display(
@@ -1485,12 +1520,21 @@ module tb_seq;
       drive_ready();
       drive_requests();
       drive_reports();
+      if (kill_on_move != null && moved_now == kill_on_move && !kill && !kill_pending) begin
+        kill_in = 1'b1;
+        kill_pending = 1'b1;
+        last_kill = cycle;
+        kill_on_move = null;
+      end
     endfunction
 
     function automatic void end_cycle();
       check_outputs();
       commit_cycle();
-      if (cycle > CycleLimit) fail("watchdog: cycle limit reached");
+      if (cycle > CycleLimit) begin
+        dump_state();
+        fail("watchdog: cycle limit reached");
+      end
       if (cycle - last_progress > StallLimit) begin
         dump_state();
         fail("watchdog: no progress");
@@ -1509,7 +1553,7 @@ module tb_seq;
     disp_uop = m.disp_uop;
     retire_valid = m.retire_valid;
     retire_slot = m.retire_slot;
-    kill = m.kill;
+    kill = m.kill_in;
     unit_disp_ready = m.unit_disp_ready;
     rq_valid = m.rq_valid;
     rq = m.rq;
@@ -1723,16 +1767,20 @@ module tb_seq;
     m.expect_reads_after_writes(first, load, m.reg_groups(8, 2));
   endtask
 
-  // R6: a kill in every cycle of the pointer's pre-pass, before and after its first move
+  // R6: a kill in every cycle of the pointer's pre-pass, before and after its
+  // first move. The flush comes in the cycle after kill_i, and a first move
+  // raised in the kill_i cycle itself already keeps the pointer.
   task automatic test_r6();
     int flushed_with = 0;
     int kept_with = 0;
+    int moved_in_kill_cycle = 0;
     for (int offset = 1; offset <= 40; offset++) begin
       insn_c insns[$];
       insn_c load;
       insn_c younger_store;
       insn_c younger_load;
       int start;
+      bit moved_before;
       apply_reset(2);
       load = m.make_mem("vluxei64", 0, 8, 8, 1, 8, 0, 3);
       m.plan_prepass(load, PP_CLEAR, 0, 4);
@@ -1744,27 +1792,71 @@ module tb_seq;
       foreach (insns[index]) m.backlog.push_back(insns[index]);
       start = m.cycle;
       m.kill_at = start + offset;
-      while (m.cycle < start + offset) step_cycle();
+      while (m.cycle < start + offset - 1) step_cycle();
+      moved_before = load.moved;
+      step_cycle();
       if (kill !== 1'b1) m.fail("kill not raised at its planned cycle");
-      if (load.dispatched && !load.pp_done) begin
+      if (flush.valid !== 1'b0) m.fail("flush in the cycle of kill_i");
+      step_cycle();
+      if (flush.valid !== 1'b1) m.fail("no flush in the cycle after kill_i");
+      if (m.model_ptr_valid && m.model_ptr == load) begin
         if (flush.slots[load.slot] == load.moved) begin
           m.fail($sformatf("pointer flushed %0d after moved %0d", flush.slots[load.slot], load.moved
                  ));
         end
-        if (younger_store.dispatched && !flush.slots[younger_store.slot]) begin
+        if (younger_store.dispatched && !younger_store.flushed && !flush.slots[younger_store.slot])
+        begin
           m.fail("store younger than the pointer not flushed");
         end
         if (flush.slots[load.slot]) flushed_with++;
         else kept_with++;
+        if (!moved_before && load.moved && !flush.slots[load.slot]) moved_in_kill_cycle++;
       end
       run_until_drained();
     end
-    if (flushed_with == 0 || kept_with == 0) begin
-      m.fail($sformatf("kill offsets missed a case: flushed %0d kept %0d", flushed_with, kept_with
+
+    // Kill raised in exactly the cycle of the pointer's first move, for a load
+    // (first register write) and a store (first burst)
+    for (int run = 0; run < 8; run++) begin
+      insn_c insns[$];
+      insn_c pointer;
+      insn_c younger;
+      bit store = run[0];
+      apply_reset(2);
+      pointer = store ? m.make_mem("vse64", 1, 8, 8, 1, -1, 0, 3) :
+          m.make_mem("vle64", 0, 8, 8, 1, -1, 0, 3);
+      m.plan_prepass(pointer, PP_CLEAR, 0, 4);
+      pointer.pp_delay = 30;
+      younger = m.make_mem("vle64", 0, 26, 1, 1, -1, 0, 3);
+      insns = '{pointer, younger};
+      m.random_program = 1'b0;
+      foreach (insns[index]) m.backlog.push_back(insns[index]);
+      m.kill_on_move = pointer;
+      while (kill !== 1'b1 && !pointer.pp_done) step_cycle();
+      if (kill === 1'b1) begin
+        if (!pointer.moved) m.fail("kill_i cycle was not the first move");
+        step_cycle();
+        if (flush.valid !== 1'b1) m.fail("no flush in the cycle after kill_i");
+        if (flush.slots[pointer.slot])
+          m.fail("pointer flushed after a first move in the kill_i cycle");
+        if (younger.dispatched && !flush.slots[younger.slot]) m.fail("younger load not flushed");
+        moved_in_kill_cycle++;
+      end
+      m.kill_on_move = null;
+      run_until_drained();
+    end
+
+    if (flushed_with == 0 || kept_with == 0 || moved_in_kill_cycle < 4) begin
+      m.fail($sformatf(
+             "kill offsets missed a case: flushed %0d kept %0d moved in kill_i cycle %0d",
+             flushed_with,
+             kept_with,
+             moved_in_kill_cycle
              ));
     end
-    $display("r6: pointer flushed in %0d runs, kept after its first move in %0d", flushed_with,
-             kept_with);
+    $display(
+        "r6: pointer flushed in %0d runs, kept after its first move in %0d, %0d of them moved in the kill_i cycle",
+        flushed_with, kept_with, moved_in_kill_cycle);
   endtask
 
   // A faulted pre-pass holds every dispatch, memory uops included, until the
@@ -1801,6 +1893,7 @@ module tb_seq;
     if (m.presented != load2) m.fail("memory uop not waiting at the hold");
     m.kill_at = m.cycle + 1;
     step_cycle();
+    step_cycle();
     if (!flush.valid) m.fail("kill missing");
     if (flush.slots[load.slot]) m.fail("faulted pointer flushed");
     run_until_drained();
@@ -1808,6 +1901,40 @@ module tb_seq;
     if (load2.dispatched || younger.dispatched || store.dispatched) begin
       m.fail("uop behind the fault was dispatched");
     end
+  endtask
+
+  // A faulted load still writing the elements below its fault after the kill
+  // neither holds dispatch nor stays the pointer, so a later interrupt kill
+  // keeps what was decoded after the first one
+  task automatic test_fault_release();
+    insn_c load = m.make_mem("vle64", 0, 8, 4, 1, -1, 0, 3);
+    insn_c younger = m.make_compute("vadd", UNIT_IALU, 0, 3, 20, 1, -1, 24, 1, 0, 0, -1);
+    insn_c store = m.make_mem("vse64", 1, 26, 1, 1, -1, 0, 3);
+    m.plan_prepass(load, PP_FAULT, 6, 6);
+    load.pp_delay = 2;
+    m.lat_min[WP_LSD] = 80;
+    m.lat_max[WP_LSD] = 80;
+    m.random_program = 1'b0;
+    m.backlog.push_back(load);
+    while (!load.survived) step_cycle();
+    if (load.complete) m.fail("faulted load completed before the window opened");
+    step_cycle();
+    if (commit_ptr.valid) m.fail("faulted slot still the pointer after its kill");
+
+    m.backlog.push_back(younger);
+    m.backlog.push_back(store);
+    while (!younger.dispatched && !load.complete) step_cycle();
+    if (!younger.dispatched) m.fail("dispatch held by a faulted slot after its kill");
+    if (load.complete) m.fail("faulted load completed before the younger uop dispatched");
+
+    m.kill_at = m.cycle + 1;
+    step_cycle();
+    step_cycle();
+    if (flush.valid !== 1'b1) m.fail("no flush for the interrupt kill");
+    if (flush.slots[load.slot] || (younger.dispatched && flush.slots[younger.slot])) begin
+      m.fail("interrupt kill flushed the faulted load or the uop decoded after its kill");
+    end
+    run_until_drained();
   endtask
 
   // Last hazard clearing to forward, in cycles, on a chain of in-order readers.
@@ -1927,6 +2054,7 @@ module tb_seq;
       "s4_segment_order": test_s4();
       "r6_kill_moved": test_r6();
       "fault_hold": test_fault_hold();
+      "fault_release": test_fault_release();
       "forward_latency": test_forward_latency();
       "reset_mid": test_reset_mid();
       default: m.fail($sformatf("unknown test %s", m.test_name));
