@@ -132,13 +132,27 @@ kill no longer flushes it. Without this rule a kill could flush
 ``vluxei64.v v8, (a0), v8`` after it had overwritten part of its own index
 register, and the restart would read loaded data as indices.
 
-A move is counted in the first cycle its valid is raised, not at the
-handshake, because a raised valid cannot be withdrawn. For a store that is
-the AWVALID of its first write burst, and for a load the valid of its first
-register-file write on ``WP_LSD``. ``mvu_lsu_data`` raises ``moved_valid`` in
-that same cycle, and ``mvu_seq`` sets the pointer's committed bit at that
-clock edge. With a one-cycle delay, a kill in the next cycle would still see
-the pointer uncommitted and flush a store that has already written memory.
+A move is counted in the first cycle it can no longer be taken back, not at
+the handshake, because a raised valid cannot be withdrawn. For a load that is
+the valid of its first register-file write on ``WP_LSD``. For a store it is
+the grant of its first write burst, one cycle before AWVALID shows at the
+port, because the AW channel leaves ``mvu_lsu_data`` from a register that the
+grant sets. ``mvu_lsu_data`` raises ``moved_valid`` in that cycle, and
+``mvu_seq`` sets the pointer's committed bit at that clock edge. With a
+one-cycle delay, a kill in the next cycle would still see the pointer
+uncommitted and flush a store that has already written memory.
+
+The kill meets the moves one cycle late, in the flush cycle. ``kill_i`` goes
+only into a register at the ports of ``mvu_issue`` and ``mvu_seq``, and the
+flush is computed in the following cycle from state that already holds every
+move raised in the ``kill_i`` cycle. ``mvu_lsu_data`` takes ``flush_o.valid``
+as its kill input and raises no first move in the flush cycle, so the flush
+never meets a slot whose first move is raised. Take a store whose first burst
+would be granted in cycle t, with AWVALID at the port from cycle t + 1. A
+``kill_i`` in cycle t - 1 flushes in cycle t and holds the grant back, and
+the store is flushed without writing. A ``kill_i`` in cycle t flushes in
+cycle t + 1, finds the pointer committed and keeps the store, which raises
+AWVALID in that cycle and responds before ``kill_done_o``.
 
 Channels
 ========
@@ -188,7 +202,7 @@ Issue and sequencer
      - seq
      - vrf, lsu_addr, lsu_data
      - ``flush_t``, no ready
-     - in the cycle of ``kill_i``: every valid slot younger than the
+     - in the cycle after ``kill_i``: every valid slot younger than the
        pointer, and the pointer slot unless committed
 
 ``uop_t`` carries everything a unit needs: unit and operation, SEW, LMUL and
@@ -663,7 +677,10 @@ pre-pass accumulates each instruction's ranges over every page it
 translates, so two virtual pages that alias one physical page are caught. A
 load does not issue a read overlapping an older store until that store's
 overlapping writes have their B responses, even when the store has already
-completed and left its slot. A store does not issue a write
+completed and left its slot. Once a store has completed, its byte range
+joins one of two spans of completed stores, and a load waits for every
+response of a span it overlaps. So a load may wait longer than it needs to,
+but never on a younger store. A store does not issue a write
 overlapping any older load that has not received all its data, whether or
 not that load has issued its reads yet.
 
@@ -685,41 +702,60 @@ Traps come only from decode (illegal instruction) and from the pre-pass
 (misaligned, page fault, access fault). A detected trap holds decode and
 dispatch of everything younger. An illegal instruction stops decode behind
 it. A pre-pass fault marks its slot faulted, and while any slot is faulted
-``mvu_issue`` decodes nothing and ``mvu_seq`` dispatches nothing. Both holds
-are released at the next ``kill_done_o``, so a fault found after a kill but
-before kill done responds and needs no second kill.
+``mvu_issue`` decodes nothing and ``mvu_seq`` dispatches nothing. The decode
+hold is released at the next ``kill_done_o``, so a fault found after a kill
+but before kill done responds and needs no second kill. The dispatch hold
+ends with the flush of that kill, since nothing new reaches ``mvu_seq``
+before kill done anyway.
 
-A faulted slot stays the commit pointer until the first ``kill_done_o``
-after the fault was found, even once it has retired and completed, and only
-then can it be freed. A load that faults on element 0 completes at once. If
-its slot were freed at its trap response there would be no pointer, the
-younger decoded entries would look committed, and they would dispatch and
-respond before the kill. Together with responses only for committed entries
-this gives:
+A faulted slot stays the commit pointer until the kill that follows its
+fault has flushed, even once it has retired and completed, and only then can
+it be freed. A load that faults on element 0 completes at once. If its slot
+were freed at its trap response there would be no pointer, the younger
+decoded entries would look committed, and they would dispatch and respond
+before the kill. A load that faults further in may still be writing the
+elements below the fault when the kill comes. Its slot then stays until it
+completes, but from the flush on it is neither the pointer nor a dispatch
+hold (``killed`` in ``mvu_seq``). Otherwise the instructions decoded after
+kill done would wait behind it, and the next kill would cut them from the
+retire table as if they were younger than an unanswered trap, even one whose
+response is already presented. Together with responses only for committed
+entries this gives:
 
 * nothing younger than a trap responds before the next ``kill_done_o``;
 * of two faulting loads in a row only the older traps, because the younger
   is behind the faulted pointer and never commits;
 * the kill after a trap response flushes every younger decoded entry.
 
-In the cycle of ``kill_i``, ``mvu_seq`` computes ``flush_o`` from registered
-state. It holds every valid slot younger than the commit pointer, and the
-pointer slot unless it counts as committed. ``flush_o.valid`` follows ``kill_i``
-combinationally. ``mvu_issue`` empties the issue queue and its decode
-stages, whose instructions are not yet in the retire table and count as
-part of the queue. It truncates the retire table the same way from
-``commit_ptr``, flushing the entries younger than the pointer's entry, and
-the pointer's entry unless it is committed. With no valid pointer nothing in the
-retire table is flushed. After a trap response everything left in the
-retire table is younger than the trap and is flushed.
+``mvu_issue`` and ``mvu_seq`` each register ``kill_i``, and both act on the
+kill in the cycle after it, the flush cycle. Nothing else sees ``kill_i``, so
+the port has a whole cycle to reach its two flops. In the ``kill_i`` cycle
+itself decode, dispatch, moves and responses go on as usual, and the flush
+judges what they did. The protocol models take their kill to be this flush
+cycle. Registering the port only delays an input that the core may raise in
+any cycle, and holding every first move in the flush cycle is stricter than
+their rule D5, so the models still hold.
+
+In the flush cycle ``mvu_seq`` computes ``flush_o`` from registered state. It
+holds every valid slot younger than the commit pointer, and the pointer slot
+unless it counts as committed. ``flush_o.valid`` is the registered kill, and
+no uop is dispatched in that cycle. ``mvu_issue`` drops ``issue_ready_o``
+from the flush cycle on and empties the issue queue and its decode stages,
+whose instructions are not yet in the retire table and count as part of the
+queue. An instruction that entered the queue in the ``kill_i`` cycle goes
+with them. The retire table is truncated the same way from ``commit_ptr``,
+flushing the entries younger than the pointer's entry, and the pointer's
+entry unless it is committed. With no valid pointer nothing in the retire
+table is flushed. After a trap response everything left in the retire table
+is younger than the trap and is flushed.
 
 ``mvu_lsu_data`` raises neither the first AWVALID of a store nor the first
-register write of a load for a slot that is in the same cycle's
-``flush_o``. Units drive ``prepass``, ``cpl`` and ``moved`` from registers,
-so in the kill cycle one of them may report a slot that the same kill
-flushes. ``mvu_seq`` ignores such reports. Operand requests of a flushed
-slot may still be presented on a requester channel after the kill, and
-``mvu_seq`` accepts and drops them, or the unit withdraws them.
+register write of a load in the flush cycle, for any slot. Units drive
+``prepass``, ``cpl`` and ``moved`` from registers, so in the flush cycle one
+of them may report a slot that the same flush removes. ``mvu_seq`` ignores
+such reports. Operand requests of a flushed slot may still be presented on a
+requester channel after the flush, and ``mvu_seq`` accepts and drops them,
+or the unit withdraws them.
 
 Committed instructions complete and respond. ``kill_done_o`` comes once the
 retire table is empty and no TLB request is outstanding at all

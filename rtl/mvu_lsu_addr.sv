@@ -83,6 +83,7 @@ module mvu_lsu_addr
 
   // Instruction table, a ring in program order
   lsu_insn_t insn_q[InsnDepth];
+  logic [XLEN-1:0] insn_start_q[InsnDepth];
   logic [InsnDepth-1:0] insn_valid_q;
   logic [InsnDepth-1:0] insn_dead_q;
   logic [InsnDepth-1:0] insn_ended_q;
@@ -164,6 +165,7 @@ module mvu_lsu_addr
       .insn_i         (insn_q),
       .insn_dead_i    (insn_dead_q),
       .insn_ended_i   (insn_ended_q),
+      .insn_start_i   (insn_start_q),
       .insn_tail_i    (insn_tail_q),
       .walk_ptr_o     (walk_ptr),
       .tb_i           (tb_q),
@@ -391,9 +393,13 @@ module mvu_lsu_addr
     end
   end
 
+  // The first element's address is added up at dispatch, which keeps a 64-bit
+  // add out of the walker
   always_ff @(posedge clk_i) begin
     if (accept) begin
       insn_q[insn_tail_q[InsnIdxW-1:0]] <= new_insn;
+      insn_start_q[insn_tail_q[InsnIdxW-1:0]] <= disp_i.uop.scalar +
+          (XLEN'(disp_i.uop.vstart) << disp_i.uop.mem.eew);
     end
   end
 

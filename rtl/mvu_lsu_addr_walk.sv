@@ -1,7 +1,8 @@
-// Translation pre-pass walker of the address unit. We step through the
-// active elements of one instruction at a time, a page or a mask word per step,
-// and ask the TLB once for every page touched. Each page run is allocated in
-// the translation buffer and grows while later steps stay on its page.
+// Translation pre-pass walker of the address unit, in two stages. The step
+// stage takes one instruction at a time and cuts its active elements into
+// steps, a 4 KiB page or a mask word each. The decide stage places every step
+// in the translation buffer, opening a page run and asking the TLB once per
+// page touched, or growing the open run while steps stay on its page.
 `include "mvu_assert.svh"
 
 module mvu_lsu_addr_walk
@@ -25,11 +26,12 @@ module mvu_lsu_addr_walk
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic      [NUM_SLOTS-1:0] insn_dead_i,
     input  logic      [NUM_SLOTS-1:0] insn_ended_i,
+    input  logic      [     XLEN-1:0] insn_start_i[NUM_SLOTS],
     input  logic      [ InsnPtrW-1:0] insn_tail_i,
     output logic      [ InsnPtrW-1:0] walk_ptr_o,
 
     // Translation buffer
-    // Only the address and translation of the open record are used here
+    // Only the translation of the open record is used here
     /* verilator lint_off UNUSEDSIGNAL */
     input  tb_entry_t              tb_i          [TB_DEPTH],
     /* verilator lint_on UNUSEDSIGNAL */
@@ -60,131 +62,228 @@ module mvu_lsu_addr_walk
 
   localparam int unsigned InsnIdxW = SLOT_W;
   localparam int unsigned WordW = VL_W - 5;
-  localparam int unsigned BoundW = HUGE_OFFSET_W + 1;
-  localparam int unsigned SpanW = BoundW + 1;
+  localparam int unsigned SpanW = PAGE_OFFSET_W + 2;
+  localparam int unsigned OffsetW = PAGE_OFFSET_W;
+  localparam int unsigned HugeVpnW = VPN_W - (HUGE_OFFSET_W - PAGE_OFFSET_W);
+  localparam int unsigned WordDepth = 2;
 
   typedef logic [InsnIdxW-1:0] insn_idx_t;
   typedef logic [InsnPtrW-1:0] insn_ptr_t;
   typedef logic [TbIdxW-1:0] tb_idx_t;
 
+  typedef struct packed {
+    logic [LSU_TAG_W-1:0]   tag;
+    logic [WordW-1:0]       word;
+    logic [MASK_STEP_W-1:0] mask;
+  } word_t;
+
+  // One step of one instruction. Every element of a step starts inside the
+  // page of its first element, so the step carries that page and offset.
+  typedef struct packed {
+    insn_idx_t              insn;
+    logic [SLOT_W-1:0]      slot;
+    logic                   store;
+    vsew_e                  eew;
+    logic                   dead;
+    logic                   last;
+    logic                   no_active;
+    logic                   misaligned;
+    logic [VPN_W-1:0]       page;
+    logic [OffsetW-1:0]     offset;
+    logic [VL_W-1:0]        first;
+    logic [VL_W-1:0]        step_end;
+    logic [MASK_STEP_W-1:0] bits;
+  } step_t;
+
   function automatic logic slot_flushed(input flush_t flush, input logic [SLOT_W-1:0] slot);
     return flush.valid && flush.slots[slot];
   endfunction
 
-  function automatic logic [XLEN-1:0] scale(input logic [VL_W-1:0] count, input vsew_e eew);
-    return XLEN'(count) << eew;
-  endfunction
+  // Mask words queue here, so px_opnd_ready_o depends on the queue count
+  // alone and the step logic stays off the operand queue's timing path
+  logic word_push_ready, word_valid, word_pop;
+  logic [1:0] word_count;
+  word_t word_head;
 
-  // Walker
-  insn_ptr_t walk_ptr_q;
+  mvu_fifo #(
+      .DEPTH (WordDepth),
+      .data_t(word_t)
+  ) u_word_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(px_opnd_valid_i),
+      .push_ready_o(word_push_ready),
+      .push_data_i ({px_opnd_i.ctx[CTX_W-1-:LSU_TAG_W], px_opnd_i.ctx[WordW-1:0], px_opnd_i.mask}),
+      .pop_valid_o (word_valid),
+      .pop_ready_i (word_pop),
+      .pop_data_o  (word_head),
+      .count_o     (word_count)
+  );
+
+  assign px_opnd_ready_o = rst_ni && word_push_ready;
+
+  // Step stage state
+  insn_ptr_t step_ptr_q;
+  logic started_q;
   logic [VL_W-1:0] cur_elem_q;
-  logic walk_started_q;
+  logic [VPN_W-1:0] page_q;
+  logic [OffsetW-1:0] offset_q;
+
+  // Decide stage state
+  logic step_valid_q;
+  step_t step_q;
+  insn_ptr_t walk_ptr_q;
   logic rec_open_q;
   tb_idx_t rec_idx_q;
+  logic [VPN_W-1:0] rec_page_q;
   logic has_rec_q;
-
-  // TLB requests
   logic [TLB_ID_W-1:0] tlb_id_q;
   logic tlb_req_valid_q;
   tlb_req_t tlb_req_q;
 
-  // Walker step
-  insn_idx_t walk_idx;
-  // Only some fields of table entries are used at each step
-  /* verilator lint_off UNUSEDSIGNAL */
-  lsu_insn_t walk_insn;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic walk_active, walk_dead;
-  logic [VL_W-1:0] cur_elem;
-  logic [XLEN-1:0] elem_addr;
+  // Instruction of the step stage
+  insn_idx_t step_idx;
   // Only some fields are used here
   /* verilator lint_off UNUSEDSIGNAL */
-  tb_entry_t rec;
+  lsu_insn_t step_insn;
+  logic [XLEN-1:0] start_addr;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic rec_huge_here;
-  logic [BoundW-1:0] bound_bytes;
-  logic [SpanW-1:0] page_end;
-  logic [SpanW-1:0] word_end;
-  logic [VL_W-1:0] step_end;
-  logic [VL_W-1:0] step_len;
-  logic need_word, word_ready, word_stale;
-  logic [MASK_STEP_W-1:0] step_bits, range_bits;
-  logic [5:0] first_offset;
-  logic no_active;
-  logic [VL_W-1:0] first_active;
-  logic [XLEN-1:0] first_addr;
-  logic misaligned;
-  logic same_4k, same_2m, in_rec, must_wait;
-  logic finishing;
-  logic tlb_slot_free;
+  logic step_active, step_insn_dead, step_empty, step_misaligned;
+  logic [VL_W-1:0] cur_elem;
+  logic [VPN_W-1:0] cur_page;
+  logic [OffsetW-1:0] cur_offset;
 
-  assign walk_idx = walk_ptr_q[InsnIdxW-1:0];
-  assign walk_insn = insn_i[walk_idx];
-  assign walk_active = walk_ptr_q != insn_tail_i;
-  assign walk_dead = insn_dead_i[walk_idx] || insn_ended_i[walk_idx] || slot_flushed(
-      flush_i, walk_insn.slot
+  assign step_idx = step_ptr_q[InsnIdxW-1:0];
+  assign step_insn = insn_i[step_idx];
+  assign start_addr = insn_start_i[step_idx];
+  assign step_active = step_ptr_q != insn_tail_i;
+  assign step_insn_dead = insn_dead_i[step_idx] || insn_ended_i[step_idx] || slot_flushed(
+      flush_i, step_insn.slot
   );
-  assign cur_elem = walk_started_q ? cur_elem_q : walk_insn.vstart;
-  assign elem_addr = walk_insn.base + scale(cur_elem, walk_insn.eew);
-  assign rec = tb_i[rec_idx_q];
-  assign rec_huge_here = rec_open_q && rec.translated && rec.huge_page &&
-      elem_addr[XLEN-1:HUGE_OFFSET_W] == rec.vaddr[XLEN-1:HUGE_OFFSET_W];
+  assign cur_elem = started_q ? cur_elem_q : step_insn.vstart;
+  assign cur_page = started_q ? page_q : start_addr[XLEN-1:PAGE_OFFSET_W];
+  assign cur_offset = started_q ? offset_q : start_addr[PAGE_OFFSET_W-1:0];
+  assign step_empty = cur_elem >= step_insn.vl;
+  assign step_misaligned = (step_insn.base[2:0] & 3'((4'(1) << step_insn.eew) - 1'b1)) != '0;
 
-  // Elements up to the next page boundary, a 2 MiB one inside a known huge page
+  // Step bounds
+  logic [OffsetW-1:0] offset_left;
+  logic [SpanW-1:0] page_end, word_end;
+  logic [VL_W-1:0] step_end, step_len;
+  logic [OffsetW:0] offset_sum;
+  logic [MASK_STEP_W-1:0] range_bits, step_bits;
+  logic need_word, word_stale, word_ready, step_last;
+  step_t step_new;
+  logic emit, abandon, step_take;
+
+  // An element that straddles the page end still counts to this page; it is
+  // misaligned, so it traps before anything is translated
   always_comb begin
-    if (rec_huge_here) begin
-      bound_bytes = (BoundW'(1) << HUGE_OFFSET_W) - BoundW'(elem_addr[HUGE_OFFSET_W-1:0]);
-    end else begin
-      bound_bytes = (BoundW'(1) << PAGE_OFFSET_W) - BoundW'(elem_addr[PAGE_OFFSET_W-1:0]);
-    end
-    page_end = SpanW'(cur_elem) + SpanW'(bound_bytes >> walk_insn.eew);
+    offset_left = ~cur_offset;
+    page_end = SpanW'(cur_elem) + SpanW'(offset_left >> step_insn.eew) + 1'b1;
     word_end = SpanW'({cur_elem[VL_W-1:5] + 1'b1, 5'b0});
-    step_end = walk_insn.vl;
-    if (page_end < SpanW'(step_end)) begin
+    step_end = step_insn.vl;
+    if (page_end < SpanW'(step_insn.vl)) begin
       step_end = VL_W'(page_end);
     end
-    if (walk_insn.masked && word_end < SpanW'(step_end)) begin
+    if (step_insn.masked && word_end < SpanW'(step_end)) begin
       step_end = VL_W'(word_end);
     end
   end
 
-  assign step_len = step_end - cur_elem;
+  assign step_len   = step_end - cur_elem;
+  assign offset_sum = (OffsetW + 1)'(cur_offset) + ((OffsetW + 1)'(step_len) << step_insn.eew);
+  assign step_last  = step_insn_dead || step_empty || step_end == step_insn.vl;
 
   // Mask word of the step, tagged {instruction tag, word}
-  assign need_word = walk_active && !walk_dead && walk_insn.masked && cur_elem < walk_insn.vl;
-  assign word_stale = need_word && px_opnd_valid_i &&
-      px_opnd_i.ctx[CTX_W-1-:LSU_TAG_W] != walk_insn.tag;
-  assign word_ready = need_word && px_opnd_valid_i && !word_stale;
+  assign need_word  = step_active && !step_insn_dead && !step_empty && step_insn.masked;
+  assign word_stale = need_word && word_valid && word_head.tag != step_insn.tag;
+  assign word_ready = need_word && word_valid && !word_stale;
 
   always_comb begin
     range_bits = (step_len >= VL_W'(MASK_STEP_W)) ? '1 :
         ((MASK_STEP_W'(1) << step_len[5:0]) - 1'b1);
-    step_bits = walk_insn.masked ? ((px_opnd_i.mask >> cur_elem[4:0]) & range_bits) : range_bits;
+    step_bits = step_insn.masked ? ((word_head.mask >> cur_elem[4:0]) & range_bits) :
+        MASK_STEP_W'(1);
   end
 
   always_comb begin
-    first_offset = '0;
-    for (int bit_index = MASK_STEP_W - 1; bit_index >= 0; bit_index--) begin
-      if (step_bits[bit_index]) begin
-        first_offset = 6'(bit_index);
+    step_new = '0;
+    step_new.insn = step_idx;
+    step_new.slot = step_insn.slot;
+    step_new.store = step_insn.store;
+    step_new.eew = step_insn.eew;
+    step_new.dead = step_insn_dead;
+    step_new.last = step_last;
+    step_new.no_active = step_empty || step_bits == '0;
+    step_new.misaligned = step_misaligned;
+    step_new.page = cur_page;
+    step_new.offset = cur_offset;
+    step_new.first = cur_elem;
+    step_new.step_end = step_end;
+    step_new.bits = step_bits;
+  end
+
+  assign emit = step_active && !abandon && step_take &&
+      (step_insn_dead || step_empty || !step_insn.masked || word_ready);
+  assign word_pop = word_stale ||
+      (emit && word_ready && (step_last || SpanW'(step_end) == word_end));
+
+  // Step stage registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_ptr_q <= '0;
+      started_q <= 1'b0;
+      cur_elem_q <= '0;
+      page_q <= '0;
+      offset_q <= '0;
+    end else begin
+      if (abandon || (emit && step_last)) begin
+        step_ptr_q <= step_ptr_q + 1'b1;
+        started_q  <= 1'b0;
+      end else if (emit) begin
+        started_q <= 1'b1;
+        cur_elem_q <= step_end;
+        offset_q <= offset_sum[OffsetW-1:0];
+        page_q <= offset_sum[OffsetW] ? cur_page + 1'b1 : cur_page;
       end
     end
   end
 
-  assign no_active = step_bits == '0 || step_len == '0;
-  assign first_active = cur_elem + VL_W'(first_offset);
-  assign first_addr = elem_addr + (XLEN'(first_offset) << walk_insn.eew);
-  assign misaligned = (first_addr[2:0] & 3'((4'(1) << walk_insn.eew) - 1'b1)) != '0;
-  assign same_4k = rec_open_q && first_addr[XLEN-1:PAGE_OFFSET_W] ==
-      rec.vaddr[XLEN-1:PAGE_OFFSET_W];
-  assign same_2m = rec_open_q && first_addr[XLEN-1:HUGE_OFFSET_W] ==
-      rec.vaddr[XLEN-1:HUGE_OFFSET_W];
-  assign in_rec = same_4k || (same_2m && rec.translated && rec.huge_page);
-  assign must_wait = same_2m && !same_4k && !rec.translated;
-  assign finishing = step_end == walk_insn.vl;
+  // Decide stage
+  logic step_dead;
+  logic [4:0] first_offset;
+  logic [VL_W-1:0] first_active;
+  logic [OffsetW-1:0] first_offset_bytes;
+  logic same_4k, same_2m, in_rec, must_wait;
+  logic rec_translated, rec_huge;
+  logic tlb_slot_free;
+
+  assign step_dead = step_q.dead || insn_dead_i[step_q.insn] || insn_ended_i[step_q.insn] ||
+      slot_flushed(
+      flush_i, step_q.slot
+  );
+
+  always_comb begin
+    first_offset = '0;
+    for (int bit_index = MASK_STEP_W - 1; bit_index >= 0; bit_index--) begin
+      if (step_q.bits[bit_index]) begin
+        first_offset = 5'(bit_index);
+      end
+    end
+  end
+
+  assign first_active = step_q.first + VL_W'(first_offset);
+  assign first_offset_bytes = step_q.offset + (OffsetW'(first_offset) << step_q.eew);
+  assign rec_translated = tb_i[rec_idx_q].translated;
+  assign rec_huge = tb_i[rec_idx_q].huge_page;
+  assign same_4k = rec_open_q && step_q.page == rec_page_q;
+  assign same_2m = rec_open_q && step_q.page[VPN_W-1-:HugeVpnW] == rec_page_q[VPN_W-1-:HugeVpnW];
+  assign in_rec = same_4k || (same_2m && rec_translated && rec_huge);
+  assign must_wait = same_2m && !same_4k && !rec_translated;
   assign tlb_slot_free = (!tlb_req_valid_q || tlb_req_ready_i) && tlb_room_i;
 
-  // Walker decisions
   typedef enum logic [2:0] {
     WALK_IDLE,
     WALK_SKIP,
@@ -197,51 +296,41 @@ module mvu_lsu_addr_walk
 
   walk_action_e walk_action;
   logic walk_next_insn;
-  logic word_pop;
 
   always_comb begin
     walk_action = WALK_IDLE;
     walk_next_insn = 1'b0;
-    word_pop = 1'b0;
-    if (walk_active) begin
-      if (walk_dead) begin
+    if (step_valid_q) begin
+      if (step_dead) begin
         walk_action = WALK_SKIP;
         walk_next_insn = 1'b1;
-      end else if (cur_elem >= walk_insn.vl) begin
-        // Nothing active at all; close the instruction with an empty run
-        if (has_rec_q) begin
-          walk_action = WALK_SKIP;
-          walk_next_insn = 1'b1;
+      end else if (step_q.no_active) begin
+        // Nothing active at all closes the instruction with an empty run
+        if (!step_q.last || has_rec_q) begin
+          walk_action = WALK_STEP;
+          walk_next_insn = step_q.last;
         end else if (tb_has_room_i) begin
           walk_action = WALK_EMPTY;
           walk_next_insn = 1'b1;
         end
-      end else if (!walk_insn.masked || word_ready) begin
-        if (no_active) begin
-          if (!finishing || has_rec_q) begin
-            walk_action = WALK_STEP;
-            walk_next_insn = finishing;
-          end else if (tb_has_room_i) begin
-            walk_action = WALK_EMPTY;
-            walk_next_insn = 1'b1;
-          end
-        end else if (misaligned) begin
-          if (tb_has_room_i) begin
-            walk_action = WALK_MISALIGN;
-            walk_next_insn = 1'b1;
-          end
-        end else if (in_rec) begin
-          walk_action = WALK_EXTEND;
-          walk_next_insn = finishing;
-        end else if (!must_wait && tb_has_room_i && tlb_slot_free) begin
-          walk_action = WALK_PAGE;
-          walk_next_insn = finishing;
+      end else if (step_q.misaligned) begin
+        if (tb_has_room_i) begin
+          walk_action = WALK_MISALIGN;
+          walk_next_insn = 1'b1;
         end
-        word_pop = walk_insn.masked && walk_action != WALK_IDLE &&
-            (walk_next_insn || SpanW'(step_end) == word_end);
+      end else if (in_rec) begin
+        walk_action = WALK_EXTEND;
+        walk_next_insn = step_q.last;
+      end else if (!must_wait && tb_has_room_i && tlb_slot_free) begin
+        walk_action = WALK_PAGE;
+        walk_next_insn = step_q.last;
       end
     end
   end
+
+  // The step stage drops the rest of an instruction that ends early here
+  assign abandon   = walk_next_insn && !step_q.last;
+  assign step_take = !step_valid_q || walk_action != WALK_IDLE;
 
   logic tb_alloc;
   tb_entry_t tb_new;
@@ -250,10 +339,10 @@ module mvu_lsu_addr_walk
 
   always_comb begin
     tb_new = '0;
-    tb_new.insn = walk_idx;
-    tb_new.vaddr = first_addr;
+    tb_new.insn = step_q.insn;
+    tb_new.vaddr = {step_q.page, first_offset_bytes};
     tb_new.first_elem = first_active;
-    tb_new.end_elem = step_end;
+    tb_new.end_elem = step_q.step_end;
     tb_new.outcome = TB_PENDING;
     unique case (walk_action)
       WALK_MISALIGN: begin
@@ -268,8 +357,8 @@ module mvu_lsu_addr_walk
       end
       default: begin
         tb_new.kind   = TB_PAGE;
-        tb_new.closed = finishing;
-        tb_new.last   = finishing;
+        tb_new.closed = step_q.last;
+        tb_new.last   = step_q.last;
       end
     endcase
   end
@@ -279,30 +368,34 @@ module mvu_lsu_addr_walk
   assign rec_close = rec_open_q && (walk_action inside {WALK_PAGE, WALK_MISALIGN, WALK_SKIP} ||
       (walk_action inside {WALK_STEP, WALK_EXTEND} && walk_next_insn));
 
-  // Walker state
+  // Decide stage registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      step_valid_q <= 1'b0;
+      step_q <= '0;
       walk_ptr_q <= '0;
-      walk_started_q <= 1'b0;
-      cur_elem_q <= '0;
       rec_open_q <= 1'b0;
       rec_idx_q <= '0;
+      rec_page_q <= '0;
       has_rec_q <= 1'b0;
     end else begin
-      if (walk_action inside {WALK_STEP, WALK_EXTEND, WALK_PAGE}) begin
-        walk_started_q <= 1'b1;
-        cur_elem_q <= step_end;
+      if (emit) begin
+        step_valid_q <= 1'b1;
+        step_q <= step_new;
+      end else if (step_take) begin
+        step_valid_q <= 1'b0;
       end
+
       if (walk_action == WALK_PAGE) begin
         rec_open_q <= 1'b1;
         rec_idx_q  <= tb_tail_i;
+        rec_page_q <= step_q.page;
         has_rec_q  <= 1'b1;
       end
       if (walk_next_insn) begin
         walk_ptr_q <= walk_ptr_q + 1'b1;
-        walk_started_q <= 1'b0;
         rec_open_q <= 1'b0;
-        has_rec_q <= 1'b0;
+        has_rec_q  <= 1'b0;
       end
     end
   end
@@ -317,8 +410,8 @@ module mvu_lsu_addr_walk
       if (walk_action == WALK_PAGE) begin
         tlb_req_valid_q <= 1'b1;
         tlb_req_q.id <= tlb_id_q;
-        tlb_req_q.vpn <= first_addr[XLEN-1:PAGE_OFFSET_W];
-        tlb_req_q.store <= walk_insn.store;
+        tlb_req_q.vpn <= step_q.page;
+        tlb_req_q.store <= step_q.store;
         tlb_id_q <= tlb_id_q + 1'b1;
       end else if (tlb_req_ready_i) begin
         tlb_req_valid_q <= 1'b0;
@@ -331,21 +424,26 @@ module mvu_lsu_addr_walk
   assign tb_new_o = tb_new;
   assign rec_idx_o = rec_idx_q;
   assign rec_close_o = rec_close;
-  assign rec_last_o = walk_action inside {WALK_STEP, WALK_EXTEND, WALK_SKIP} && !walk_dead;
+  assign rec_last_o = walk_action inside {WALK_STEP, WALK_EXTEND, WALK_SKIP} && !step_dead;
   assign rec_extend_o = walk_action == WALK_EXTEND;
-  assign rec_end_elem_o = step_end;
+  assign rec_end_elem_o = step_q.step_end;
   assign tlb_push_o = walk_action == WALK_PAGE;
   assign tlb_req_valid_o = tlb_req_valid_q;
   assign tlb_req_o = tlb_req_q;
-  assign px_opnd_ready_o = rst_ni && (word_stale || word_pop);
 
   `MVU_ASSERT_STABLE(TlbReqStable, tlb_req_valid_o, tlb_req_ready_i, tlb_req_o, clk_i, rst_ni)
   `MVU_ASSERT(TlbReqHasRoom, tlb_push_o |-> tlb_room_i && (!tlb_req_valid_q || tlb_req_ready_i),
               clk_i, rst_ni)
   `MVU_ASSERT(TbNoOverflow, tb_alloc |-> tb_has_room_i, clk_i, rst_ni)
-  `MVU_ASSERT(MaskWordInOrder, word_ready |-> px_opnd_i.ctx[WordW-1:0] == cur_elem[VL_W-1:5],
-              clk_i, rst_ni)
-  `MVU_ASSERT(MaskWordTaken, px_opnd_ready_o |-> px_opnd_valid_i, clk_i, rst_ni)
+  `MVU_ASSERT(MaskWordInOrder, word_ready |-> word_head.word == cur_elem[VL_W-1:5], clk_i, rst_ni)
   `MVU_ASSERT(RecordOpenToExtend, rec_extend_o |-> rec_open_q, clk_i, rst_ni)
+  `MVU_ASSERT(StepInsideInsn, emit |-> step_end > cur_elem || step_insn_dead || step_empty, clk_i,
+              rst_ni)
+  `MVU_ASSERT(
+      StepEndsAtPage,
+      emit && !step_insn_dead && !step_empty && offset_sum[OffsetW] |-> SpanW'(step_end) == page_end,
+      clk_i, rst_ni)
+  `MVU_ASSERT(WordQueueBound, word_count <= 2'(WordDepth), clk_i, rst_ni)
+  `MVU_ASSERT(WalkBehindStep, insn_ptr_t'(step_ptr_q - walk_ptr_q) <= insn_ptr_t'(1), clk_i, rst_ni)
 
 endmodule

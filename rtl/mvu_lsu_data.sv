@@ -10,6 +10,9 @@ module mvu_lsu_data
 #(
     parameter int unsigned ROB_DEPTH = 64,
     parameter int unsigned RUN_DEPTH = 8,
+    // A store run leaves once its beats are assembled, so the store side
+    // needs fewer runs than the load side, whose runs wait for their data
+    parameter int unsigned STORE_RUN_DEPTH = 4,
     parameter int unsigned MAX_READ_BEATS = 16,
     parameter int unsigned MAX_WRITE_BEATS = 16
 ) (
@@ -78,6 +81,8 @@ module mvu_lsu_data
     output logic idle_o
 );
 
+  localparam int unsigned WriteSpans = 2;
+
   // Intake; a run of a slot flushed in this cycle is taken and dropped
   logic txn_drop;
   logic load_run_valid, load_run_ready;
@@ -92,8 +97,8 @@ module mvu_lsu_data
   logic [LSU_INSNS-1:0] load_valid, load_busy, store_valid, store_busy;
   logic [PADDR_W-1:0] load_low[LSU_INSNS], load_high[LSU_INSNS];
   logic [PADDR_W-1:0] store_low[LSU_INSNS], store_high[LSU_INSNS];
-  logic [AXI_MAX_WRITES-1:0] burst_valid;
-  logic [PADDR_W-1:0] burst_low[AXI_MAX_WRITES], burst_high[AXI_MAX_WRITES];
+  logic [WriteSpans-1:0] span_valid;
+  logic [PADDR_W-1:0] span_low[WriteSpans], span_high[WriteSpans];
 
   logic load_move_req, load_move_grant, store_move_req, store_move_grant;
   logic [SLOT_W-1:0] load_move_slot, store_move_slot;
@@ -104,9 +109,10 @@ module mvu_lsu_data
   logic load_idle, store_idle;
 
   mvu_lsu_load #(
-      .ROB_DEPTH(ROB_DEPTH),
-      .RUN_DEPTH(RUN_DEPTH),
-      .MAX_BEATS(MAX_READ_BEATS)
+      .ROB_DEPTH  (ROB_DEPTH),
+      .RUN_DEPTH  (RUN_DEPTH),
+      .MAX_BEATS  (MAX_READ_BEATS),
+      .WRITE_SPANS(WriteSpans)
   ) u_load (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -119,9 +125,9 @@ module mvu_lsu_data
       .st_busy_i      (store_busy),
       .st_low_i       (store_low),
       .st_high_i      (store_high),
-      .wb_valid_i     (burst_valid),
-      .wb_low_i       (burst_low),
-      .wb_high_i      (burst_high),
+      .span_valid_i   (span_valid),
+      .span_low_i     (span_low),
+      .span_high_i    (span_high),
       .ld_valid_o     (load_valid),
       .ld_busy_o      (load_busy),
       .ld_low_o       (load_low),
@@ -153,8 +159,9 @@ module mvu_lsu_data
   );
 
   mvu_lsu_store #(
-      .RUN_DEPTH(RUN_DEPTH),
-      .MAX_BEATS(MAX_WRITE_BEATS)
+      .RUN_DEPTH  (STORE_RUN_DEPTH),
+      .MAX_BEATS  (MAX_WRITE_BEATS),
+      .WRITE_SPANS(WriteSpans)
   ) u_store (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -171,9 +178,9 @@ module mvu_lsu_data
       .st_busy_o      (store_busy),
       .st_low_o       (store_low),
       .st_high_o      (store_high),
-      .wb_valid_o     (burst_valid),
-      .wb_low_o       (burst_low),
-      .wb_high_o      (burst_high),
+      .span_valid_o   (span_valid),
+      .span_low_o     (span_low),
+      .span_high_o    (span_high),
       .move_req_o     (store_move_req),
       .move_slot_o    (store_move_slot),
       .move_grant_i   (store_move_grant),
@@ -219,8 +226,10 @@ module mvu_lsu_data
       cpl_valid_q <= 1'b0;
       cpl_q <= '0;
     end else begin
+      // A load or store completes with no flags and no scalar result
       cpl_valid_q <= load_cpl_grant || store_cpl_grant;
-      cpl_q.slot  <= load_cpl_grant ? load_cpl_slot : store_cpl_slot;
+      cpl_q <= '0;
+      cpl_q.slot <= load_cpl_grant ? load_cpl_slot : store_cpl_slot;
     end
   end
 

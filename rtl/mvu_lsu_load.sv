@@ -9,9 +9,10 @@
 module mvu_lsu_load
   import mvu_pkg::*;
 #(
-    parameter int unsigned ROB_DEPTH = 64,
-    parameter int unsigned RUN_DEPTH = 8,
-    parameter int unsigned MAX_BEATS = 16
+    parameter int unsigned ROB_DEPTH   = 64,
+    parameter int unsigned RUN_DEPTH   = 8,
+    parameter int unsigned MAX_BEATS   = 16,
+    parameter int unsigned WRITE_SPANS = 2
 ) (
     input logic   clk_i,
     // Ready outputs are gated with the reset, so nothing is taken while in reset
@@ -27,17 +28,17 @@ module mvu_lsu_load
     input  mem_txn_t run_i,
 
     // Store side, for ordering
-    input  logic [     LSU_INSNS-1:0] st_valid_i,
-    input  logic [     LSU_INSNS-1:0] st_busy_i,
-    input  logic [       PADDR_W-1:0] st_low_i  [     LSU_INSNS],
-    input  logic [       PADDR_W-1:0] st_high_i [     LSU_INSNS],
-    input  logic [AXI_MAX_WRITES-1:0] wb_valid_i,
-    input  logic [       PADDR_W-1:0] wb_low_i  [AXI_MAX_WRITES],
-    input  logic [       PADDR_W-1:0] wb_high_i [AXI_MAX_WRITES],
-    output logic [     LSU_INSNS-1:0] ld_valid_o,
-    output logic [     LSU_INSNS-1:0] ld_busy_o,
-    output logic [       PADDR_W-1:0] ld_low_o  [     LSU_INSNS],
-    output logic [       PADDR_W-1:0] ld_high_o [     LSU_INSNS],
+    input  logic [  LSU_INSNS-1:0] st_valid_i,
+    input  logic [  LSU_INSNS-1:0] st_busy_i,
+    input  logic [    PADDR_W-1:0] st_low_i    [  LSU_INSNS],
+    input  logic [    PADDR_W-1:0] st_high_i   [  LSU_INSNS],
+    input  logic [WRITE_SPANS-1:0] span_valid_i,
+    input  logic [    PADDR_W-1:0] span_low_i  [WRITE_SPANS],
+    input  logic [    PADDR_W-1:0] span_high_i [WRITE_SPANS],
+    output logic [  LSU_INSNS-1:0] ld_valid_o,
+    output logic [  LSU_INSNS-1:0] ld_busy_o,
+    output logic [    PADDR_W-1:0] ld_low_o    [  LSU_INSNS],
+    output logic [    PADDR_W-1:0] ld_high_o   [  LSU_INSNS],
 
     // First move and completion
     output logic              move_req_o,
@@ -166,13 +167,15 @@ module mvu_lsu_load
   logic rob_write, rob_pop;
   logic [RobIdxW-1:0] rob_write_index;
   entry_t rob_write_entry;
+  logic [GROUP_W-1:0] rob_write_data;
   logic read_idle;
 
   mvu_lsu_load_read #(
-      .ROB_DEPTH(ROB_DEPTH),
-      .RUN_DEPTH(RUN_DEPTH),
-      .MAX_BEATS(MAX_BEATS),
-      .BEAT_W   (BeatW)
+      .ROB_DEPTH  (ROB_DEPTH),
+      .RUN_DEPTH  (RUN_DEPTH),
+      .MAX_BEATS  (MAX_BEATS),
+      .BEAT_W     (BeatW),
+      .WRITE_SPANS(WRITE_SPANS)
   ) u_read (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -187,12 +190,13 @@ module mvu_lsu_load
       .st_busy_i        (st_busy_i),
       .st_low_i         (st_low_i),
       .st_high_i        (st_high_i),
-      .wb_valid_i       (wb_valid_i),
-      .wb_low_i         (wb_low_i),
-      .wb_high_i        (wb_high_i),
+      .span_valid_i     (span_valid_i),
+      .span_low_i       (span_low_i),
+      .span_high_i      (span_high_i),
       .rob_write_o      (rob_write),
       .rob_write_index_o(rob_write_index),
       .rob_write_entry_o(rob_write_entry),
+      .rob_write_data_o (rob_write_data),
       .rob_pop_i        (rob_pop),
       .axi_ar_valid_o   (axi_ar_valid_o),
       .axi_ar_ready_i   (axi_ar_ready_i),
@@ -232,7 +236,7 @@ module mvu_lsu_load
       .entry_tag_i       (lq_tag_q),
       .rob_write_i       (rob_write),
       .rob_write_index_i (rob_write_index),
-      .rob_write_data_i  (axi_r_i.data),
+      .rob_write_data_i  (rob_write_data),
       .rob_pop_o         (rob_pop),
       .run_retire_o      (run_retire),
       .run_retire_entry_o(run_retire_entry),

@@ -104,6 +104,19 @@ module mvu_lsu_load_merge
     return expanded;
   endfunction
 
+  // Rotates a group down by whole bytes, one stage per bit of the amount
+  function automatic logic [GROUP_W-1:0] rotate_down(input logic [GROUP_W-1:0] data,
+                                                     input logic [4:0] amount);
+    logic [GROUP_W-1:0] value;
+    value = data;
+    if (amount[0]) value = {value[7:0], value[GROUP_W-1:8]};
+    if (amount[1]) value = {value[15:0], value[GROUP_W-1:16]};
+    if (amount[2]) value = {value[31:0], value[GROUP_W-1:32]};
+    if (amount[3]) value = {value[63:0], value[GROUP_W-1:64]};
+    if (amount[4]) value = {value[127:0], value[GROUP_W-1:128]};
+    return value;
+  endfunction
+
   // Reorder buffer state
   logic [ROB_DEPTH-1:0] rob_valid_q;
   logic [RobIdxW-1:0] rob_head_q;
@@ -122,7 +135,6 @@ module mvu_lsu_load_merge
   logic meta_valid_q;
   beat_meta_t meta_q;
   logic [GROUP_W-1:0] rob_data;
-  logic [1:0] beat_count;
   logic beat_pop;
   logic beat_valid;
   beat_item_t beat_head;
@@ -136,7 +148,9 @@ module mvu_lsu_load_merge
   assign drain_total = drain_dead ? run_issued_i[drain_idx] : beats_of(
       drain_run.addr[4:0], drain_run.nbytes
   );
-  assign beat_credit = 2'(beat_count) + 2'(meta_valid_q) - 2'(beat_pop) <= 2'd1;
+  // The RAM holds its read data until the next read, so a beat waits for the
+  // merge on the RAM output, and the next read goes out once it leaves
+  assign beat_credit = !meta_valid_q || beat_pop;
   assign drain_event = drain_active && !drain_wait && beat_credit && drain_beat_q == drain_total;
   assign drain_read = drain_active && !drain_wait && beat_credit && drain_total != '0 &&
       drain_beat_q < run_issued_i[drain_idx] && rob_valid_q[rob_head_q];
@@ -156,31 +170,8 @@ module mvu_lsu_load_merge
       .wr_mask_i('1)
   );
 
-  // The beat read in the last cycle goes straight to the merge when nothing
-  // waits ahead of it, and only queues otherwise
-  logic beat_fifo_ready, beat_fifo_valid, beat_bypass;
-  beat_item_t beat_fifo_head;
-
-  assign beat_bypass = meta_valid_q && !beat_fifo_valid;
-
-  mvu_fifo #(
-      .DEPTH (2),
-      .data_t(beat_item_t)
-  ) u_beat_fifo (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
-      .push_valid_i(meta_valid_q && !(beat_bypass && beat_pop)),
-      .push_ready_o(beat_fifo_ready),
-      .push_data_i ({meta_q, rob_data}),
-      .pop_valid_o (beat_fifo_valid),
-      .pop_ready_i (beat_pop && beat_fifo_valid),
-      .pop_data_o  (beat_fifo_head),
-      .count_o     (beat_count)
-  );
-
-  assign beat_valid = beat_fifo_valid || meta_valid_q;
-  assign beat_head  = beat_fifo_valid ? beat_fifo_head : {meta_q, rob_data};
+  assign beat_valid = meta_valid_q;
+  assign beat_head  = {meta_q, rob_data};
 
   // Realign onto register bytes
   run_idx_t merge_idx;
@@ -206,7 +197,6 @@ module mvu_lsu_load_merge
   logic [5:0] lane_low, lane_high;
   logic [GROUP_BYTES-1:0] lanes, lanes_rotated, low_bytes, high_bytes, low_positions;
   logic [GROUP_W-1:0] data_rotated;
-  logic [2*GROUP_W-1:0] data_twice;
   logic [2*GROUP_BYTES-1:0] lanes_twice;
 
   assign merge_idx   = beat_head.meta.run;
@@ -228,9 +218,8 @@ module mvu_lsu_load_merge
     lane_high = (beat_remaining >= (TXN_BYTES_W + 2)'(GROUP_BYTES)) ? 6'(GROUP_BYTES) :
         6'(beat_remaining);
     lanes = lane_range(lane_low, lane_high);
-    data_twice = {beat_head.data, beat_head.data};
     lanes_twice = {lanes, lanes};
-    data_rotated = GROUP_W'(data_twice >> (GROUP_W - 8 * int'(rotate)));
+    data_rotated = rotate_down(beat_head.data, 5'(-rotate));
     lanes_rotated = GROUP_BYTES'(lanes_twice >> (GROUP_BYTES - int'(rotate)));
     low_positions = ~((GROUP_BYTES'(1) << rotate) - 1'b1);
     low_bytes = lanes_rotated & low_positions;
@@ -249,10 +238,15 @@ module mvu_lsu_load_merge
   logic [GROUP_BYTES-1:0] acc_next_bytes;
   logic finish_next;
 
+  // Every byte that leaves or stays comes either from the held group or from
+  // the rotated beat, so the decisions pick bytes and one mux each builds the
+  // emitted and the held data
+  logic [GROUP_BYTES-1:0] emit_from_beat, acc_from_beat;
+
   always_comb begin
     logic step_valid;
     logic [GroupW-1:0] step_group;
-    logic [GROUP_W-1:0] step_data;
+    logic [GROUP_BYTES-1:0] step_from_beat;
     logic [GROUP_BYTES-1:0] step_bytes;
     logic close_held, close_low, closing;
 
@@ -263,12 +257,13 @@ module mvu_lsu_load_merge
     emit_item.tag = merge_tag;
     acc_next_valid = acc_valid_q;
     acc_next_group = acc_group_q;
-    acc_next_data = acc_data_q;
     acc_next_bytes = acc_bytes_q;
     finish_next = finish_q;
     step_valid = acc_valid_q;
     step_group = acc_group_q;
-    step_data = acc_data_q;
+    step_from_beat = '0;
+    emit_from_beat = '0;
+    acc_from_beat = '0;
     step_bytes = acc_bytes_q;
     close_held = beat_head.meta.has_data && |low_bytes && acc_valid_q && acc_group_q != group_low;
     close_low = beat_head.meta.has_data && |high_bytes && (|low_bytes || acc_valid_q) &&
@@ -282,7 +277,6 @@ module mvu_lsu_load_merge
       emit_item.write = acc_valid_q;
       emit_item.done  = 1'b1;
       emit_item.group = acc_group_q;
-      emit_item.data  = acc_data_q;
       emit_item.bytes = acc_bytes_q;
       if (group_ready) begin
         emit = 1'b1;
@@ -297,7 +291,6 @@ module mvu_lsu_load_merge
         emit = 1'b1;
         emit_item.write = 1'b1;
         emit_item.group = acc_group_q;
-        emit_item.data = acc_data_q;
         emit_item.bytes = acc_bytes_q;
         acc_next_valid = 1'b0;
       end else begin
@@ -306,15 +299,12 @@ module mvu_lsu_load_merge
           emit = 1'b1;
           emit_item.write = 1'b1;
           emit_item.group = acc_group_q;
-          emit_item.data = acc_data_q;
           emit_item.bytes = acc_bytes_q;
           step_valid = 1'b0;
         end
         if (beat_head.meta.has_data && |low_bytes) begin
-          step_data = step_valid ? step_data : data_rotated;
+          step_from_beat = step_valid ? (step_from_beat | low_bytes) : '1;
           step_bytes = step_valid ? step_bytes : '0;
-          step_data = (step_data & ~byte_expand(low_bytes)) |
-              (data_rotated & byte_expand(low_bytes));
           step_bytes = step_bytes | low_bytes;
           step_group = group_low;
           step_valid = 1'b1;
@@ -323,15 +313,13 @@ module mvu_lsu_load_merge
           emit = 1'b1;
           emit_item.write = 1'b1;
           emit_item.group = step_group;
-          emit_item.data = step_data;
+          emit_from_beat = step_from_beat;
           emit_item.bytes = step_bytes;
           step_valid = 1'b0;
         end
         if (beat_head.meta.has_data && |high_bytes) begin
-          step_data = step_valid ? step_data : data_rotated;
+          step_from_beat = step_valid ? (step_from_beat | high_bytes) : '1;
           step_bytes = step_valid ? step_bytes : '0;
-          step_data = (step_data & ~byte_expand(high_bytes)) |
-              (data_rotated & byte_expand(high_bytes));
           step_bytes = step_bytes | high_bytes;
           step_group = group_high;
           step_valid = 1'b1;
@@ -342,7 +330,7 @@ module mvu_lsu_load_merge
           emit_item.write = 1'b1;
           emit_item.done = closing;
           emit_item.group = step_group;
-          emit_item.data = step_data;
+          emit_from_beat = step_from_beat;
           emit_item.bytes = step_bytes;
           step_valid = 1'b0;
         end else if (closing && !emit) begin
@@ -353,10 +341,15 @@ module mvu_lsu_load_merge
         end
         acc_next_valid = step_valid;
         acc_next_group = step_group;
-        acc_next_data  = step_data;
+        acc_from_beat  = step_from_beat;
         acc_next_bytes = step_bytes;
       end
     end
+
+    emit_item.data = (acc_data_q & ~byte_expand(emit_from_beat)) |
+        (data_rotated & byte_expand(emit_from_beat));
+    acc_next_data = (acc_data_q & ~byte_expand(acc_from_beat)) |
+        (data_rotated & byte_expand(acc_from_beat));
   end
 
   // Group queue
@@ -397,11 +390,15 @@ module mvu_lsu_load_merge
         rob_head_q <= rob_head_q + 1'b1;
       end
 
-      meta_valid_q <= drain_read || drain_event;
-      meta_q.run <= drain_idx;
-      meta_q.beat <= drain_beat_q;
-      meta_q.has_data <= drain_read;
-      meta_q.run_end <= drain_event || drain_beat_q == drain_total - 1'b1;
+      if (drain_read || drain_event) begin
+        meta_valid_q <= 1'b1;
+        meta_q.run <= drain_idx;
+        meta_q.beat <= drain_beat_q;
+        meta_q.has_data <= drain_read;
+        meta_q.run_end <= drain_event || drain_beat_q == drain_total - 1'b1;
+      end else if (beat_pop) begin
+        meta_valid_q <= 1'b0;
+      end
       if (drain_run_end) begin
         run_drain_q  <= run_drain_q + 1'b1;
         drain_beat_q <= '0;
@@ -447,7 +444,8 @@ module mvu_lsu_load_merge
   assign group_entry_o = group_head.entry;
   assign group_tag_o = group_head.tag;
 
-  `MVU_ASSERT(BeatQueueRoom, meta_valid_q |-> beat_fifo_ready, clk_i, rst_ni)
+  `MVU_ASSERT(BeatWaitsOnRam, meta_valid_q && !beat_pop |=> meta_valid_q && $stable(beat_head),
+              clk_i, rst_ni)
   `MVU_ASSERT(GroupQueueCount, group_count <= 2'd2, clk_i, rst_ni)
   `MVU_ASSERT(RobSlotFree, rob_write_i |-> !rob_valid_q[rob_write_index_i], clk_i, rst_ni)
   `MVU_ASSERT(GroupPopValid, group_pop_i |-> group_valid_o, clk_i, rst_ni)

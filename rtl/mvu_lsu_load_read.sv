@@ -2,6 +2,7 @@
 // INCR bursts of up to MAX_BEATS beats that never cross a 4 KiB boundary, one
 // burst per free read id, and reserve the burst's reorder buffer slots at
 // issue. A run waits while an older store still has to write bytes it reads.
+// Read beats are registered before they reach the reorder buffer.
 `include "mvu_assert.svh"
 
 module mvu_lsu_load_read
@@ -11,6 +12,7 @@ module mvu_lsu_load_read
     parameter int unsigned RUN_DEPTH = 8,
     parameter int unsigned MAX_BEATS = 16,
     parameter int unsigned BEAT_W = 8,
+    parameter int unsigned WRITE_SPANS = 2,
     localparam int unsigned RobIdxW = $clog2(ROB_DEPTH),
     localparam int unsigned RunPtrW = $clog2(RUN_DEPTH) + 1
 ) (
@@ -34,17 +36,18 @@ module mvu_lsu_load_read
     input  logic     [ LSU_INSNS-1:0] entry_older_i[LSU_INSNS],
 
     // Store side, for ordering
-    input logic [     LSU_INSNS-1:0] st_busy_i,
-    input logic [       PADDR_W-1:0] st_low_i  [     LSU_INSNS],
-    input logic [       PADDR_W-1:0] st_high_i [     LSU_INSNS],
-    input logic [AXI_MAX_WRITES-1:0] wb_valid_i,
-    input logic [       PADDR_W-1:0] wb_low_i  [AXI_MAX_WRITES],
-    input logic [       PADDR_W-1:0] wb_high_i [AXI_MAX_WRITES],
+    input logic [  LSU_INSNS-1:0] st_busy_i,
+    input logic [    PADDR_W-1:0] st_low_i    [  LSU_INSNS],
+    input logic [    PADDR_W-1:0] st_high_i   [  LSU_INSNS],
+    input logic [WRITE_SPANS-1:0] span_valid_i,
+    input logic [    PADDR_W-1:0] span_low_i  [WRITE_SPANS],
+    input logic [    PADDR_W-1:0] span_high_i [WRITE_SPANS],
 
     // Reorder buffer
     output logic                  rob_write_o,
     output logic [   RobIdxW-1:0] rob_write_index_o,
     output logic [LSU_INSN_W-1:0] rob_write_entry_o,
+    output logic [   GROUP_W-1:0] rob_write_data_o,
     input  logic                  rob_pop_i,
 
     // AXI read channels
@@ -53,10 +56,7 @@ module mvu_lsu_load_read
     output axi_ar_t axi_ar_o,
     input  logic    axi_r_valid_i,
     output logic    axi_r_ready_o,
-    // The data goes straight to the reorder buffer
-    /* verilator lint_off UNUSEDSIGNAL */
     input  axi_r_t  axi_r_i,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     output logic               err_valid_o,
     output logic [PADDR_W-1:0] err_addr_o,
@@ -66,6 +66,7 @@ module mvu_lsu_load_read
   localparam int unsigned NumIds = 1 << AXI_ID_W;
   localparam int unsigned RobCountW = RobIdxW + 1;
   localparam int unsigned RunIdxW = $clog2(RUN_DEPTH);
+  localparam int unsigned IdCountW = $clog2(MAX_BEATS);
 
   typedef logic [RunIdxW-1:0] run_idx_t;
   typedef logic [LSU_INSN_W-1:0] entry_t;
@@ -82,13 +83,15 @@ module mvu_lsu_load_read
   logic [RUN_DEPTH-1:0] run_ar_done_q;
   logic [RunPtrW-1:0] run_ar_q;
 
-  // Read ids
+  // Read ids. A burst keeps the reorder buffer slot of its next beat, and its
+  // run and first beat in the run, which give its address because the run
+  // stays in the ring until every beat of it has left the reorder buffer.
   logic [NumIds-1:0] id_busy_q;
-  logic [RobIdxW-1:0] id_base_q[NumIds];
-  logic [BEAT_W-1:0] id_count_q[NumIds];
+  logic [RobIdxW-1:0] id_next_q[NumIds];
+  logic [IdCountW-1:0] id_count_q[NumIds];
   logic [BEAT_W-1:0] id_len_q[NumIds];
-  logic [PADDR_W-1:0] id_addr_q[NumIds];
-  entry_t id_entry_q[NumIds];
+  run_idx_t id_run_q[NumIds];
+  logic [BEAT_W-1:0] id_first_q[NumIds];
 
   // Reorder buffer space
   logic [RobIdxW-1:0] rob_tail_q;
@@ -144,7 +147,7 @@ module mvu_lsu_load_read
   end
 
   // A load waits for older overlapping stores to get their write responses.
-  // Bursts of a completed store are checked without their age, which is safe
+  // Spans of write bursts in flight are checked without their age, which is safe
   // because a younger overlapping store cannot write before this load has all
   // its data, and by then the load issues no more reads.
   always_comb begin
@@ -155,8 +158,8 @@ module mvu_lsu_load_read
         order_ok = 1'b0;
       end
     end
-    for (int index = 0; index < AXI_MAX_WRITES; index++) begin
-      if (wb_valid_i[index] && ar_run.addr <= wb_high_i[index] && wb_low_i[index] <= ar_run_high) begin
+    for (int index = 0; index < WRITE_SPANS; index++) begin
+      if (span_valid_i[index] && ar_run.addr <= span_high_i[index] && span_low_i[index] <= ar_run_high) begin
         order_ok = 1'b0;
       end
     end
@@ -166,11 +169,32 @@ module mvu_lsu_load_read
       RobCountW'(ROB_DEPTH) - rob_used_q >= RobCountW'(ar_len) &&
       (!ar_valid_q || axi_ar_ready_i);
 
-  // Read beats
+  // Read beats. The error interrupt still sees the beat in its transfer cycle,
+  // because it must rise in the next one.
+  logic r_take;
   logic r_beat;
+  logic [AXI_ID_W-1:0] beat_id_q;
+  logic beat_last_q;
+  logic [GROUP_W-1:0] beat_data_q;
 
   assign axi_r_ready_o = rst_ni;
-  assign r_beat = axi_r_valid_i && axi_r_ready_o;
+  assign r_take = axi_r_valid_i && axi_r_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_beat <= 1'b0;
+    end else begin
+      r_beat <= r_take;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_take) begin
+      beat_id_q   <= axi_r_i.id;
+      beat_last_q <= axi_r_i.last;
+      beat_data_q <= axi_r_i.data;
+    end
+  end
 
   // Run progress
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -232,8 +256,8 @@ module mvu_lsu_load_read
       if (ar_issue) begin
         id_busy_q[free_id] <= 1'b1;
       end
-      if (r_beat && axi_r_i.last) begin
-        id_busy_q[axi_r_i.id] <= 1'b0;
+      if (r_beat && beat_last_q) begin
+        id_busy_q[beat_id_q] <= 1'b0;
       end
 
       rob_used_q <= rob_used_q + (ar_issue ? RobCountW'(ar_len) : '0) - RobCountW'(rob_pop_i);
@@ -242,36 +266,42 @@ module mvu_lsu_load_read
 
   always_ff @(posedge clk_i) begin
     if (ar_issue) begin
-      id_base_q[free_id]  <= rob_tail_q;
+      id_next_q[free_id]  <= rob_tail_q;
       id_count_q[free_id] <= '0;
       id_len_q[free_id]   <= ar_len;
-      id_addr_q[free_id]  <= ar_addr;
-      id_entry_q[free_id] <= ar_entry;
+      id_run_q[free_id]   <= ar_idx;
+      id_first_q[free_id] <= run_issued_q[ar_idx];
     end
     if (r_beat) begin
-      id_count_q[axi_r_i.id] <= id_count_q[axi_r_i.id] + 1'b1;
+      id_next_q[beat_id_q]  <= id_next_q[beat_id_q] + 1'b1;
+      id_count_q[beat_id_q] <= id_count_q[beat_id_q] + 1'b1;
     end
   end
 
   assign run_issued_o = run_issued_q;
   assign run_ar_done_o = run_ar_done_q;
   assign rob_write_o = r_beat;
-  assign rob_write_index_o = id_base_q[axi_r_i.id] + RobIdxW'(id_count_q[axi_r_i.id]);
-  assign rob_write_entry_o = id_entry_q[axi_r_i.id];
+  assign rob_write_index_o = id_next_q[beat_id_q];
+  assign rob_write_entry_o = run_entry_i[id_run_q[beat_id_q]];
+  assign rob_write_data_o = beat_data_q;
   assign axi_ar_valid_o = ar_valid_q;
   assign axi_ar_o = ar_q;
 
   // Bus errors on read data
-  assign err_valid_o = r_beat && axi_r_i.resp[1];
-  assign err_addr_o = id_addr_q[axi_r_i.id];
+  logic [PADDR_W-6:0] err_run_line;
+
+  assign err_run_line = run_i[id_run_q[axi_r_i.id]].addr[PADDR_W-1:5];
+  assign err_valid_o = r_take && axi_r_i.resp[1];
+  assign err_addr_o = {err_run_line + (PADDR_W - 5)'(id_first_q[axi_r_i.id]), 5'b0};
 
   assign idle_o = id_busy_q == '0 && !ar_valid_q;
 
   `MVU_ASSERT_STABLE(ArStable, axi_ar_valid_o, axi_ar_ready_i, axi_ar_o, clk_i, rst_ni)
   `MVU_ASSERT(ReadIdBusy, axi_r_valid_i |-> id_busy_q[axi_r_i.id], clk_i, rst_ni)
-  `MVU_ASSERT(ReadLastMatchesLen,
-              r_beat |-> axi_r_i.last == (id_count_q[axi_r_i.id] + 1'b1 == id_len_q[axi_r_i.id]),
-              clk_i, rst_ni)
+  `MVU_ASSERT(
+      ReadLastMatchesLen,
+      r_beat |-> beat_last_q == (BEAT_W'(id_count_q[beat_id_q]) + 1'b1 == id_len_q[beat_id_q]),
+      clk_i, rst_ni)
   `MVU_ASSERT(RobNoOverflow, rob_used_q <= RobCountW'(ROB_DEPTH), clk_i, rst_ni)
   `MVU_ASSERT(RobPopHasBeat, rob_pop_i |-> rob_used_q != '0, clk_i, rst_ni)
   `MVU_ASSERT(PushNotUnderIssue, run_push_i |-> !ar_active || run_tail_i[RunIdxW-1:0] != ar_idx,

@@ -3,15 +3,16 @@
 // once no older overlapping load still waits for data. Only beats of decided
 // bursts are assembled, shifting a two-group window onto the memory lanes, so
 // a flushed store never leaves data behind in the write queue. A store
-// completes and leaves its entry once its last beat is on the bus, and the
-// byte range of every burst stays on view for the loads until its response.
+// completes and leaves its entry once its last beat is on the bus, and its
+// byte range stays on view for the loads until its last write response.
 `include "mvu_assert.svh"
 
 module mvu_lsu_store
   import mvu_pkg::*;
 #(
-    parameter int unsigned RUN_DEPTH = 8,
-    parameter int unsigned MAX_BEATS = 16
+    parameter int unsigned RUN_DEPTH   = 8,
+    parameter int unsigned MAX_BEATS   = 16,
+    parameter int unsigned WRITE_SPANS = 2
 ) (
     input logic   clk_i,
     // Ready outputs are gated with the reset, so nothing is taken while in reset
@@ -36,10 +37,10 @@ module mvu_lsu_store
     output logic [  PADDR_W-1:0] st_low_o  [LSU_INSNS],
     output logic [  PADDR_W-1:0] st_high_o [LSU_INSNS],
 
-    // Write bursts still owed a response
-    output logic [AXI_MAX_WRITES-1:0] wb_valid_o,
-    output logic [       PADDR_W-1:0] wb_low_o  [AXI_MAX_WRITES],
-    output logic [       PADDR_W-1:0] wb_high_o [AXI_MAX_WRITES],
+    // Ranges of completed stores still owed write responses
+    output logic [WRITE_SPANS-1:0] span_valid_o,
+    output logic [    PADDR_W-1:0] span_low_o  [WRITE_SPANS],
+    output logic [    PADDR_W-1:0] span_high_o [WRITE_SPANS],
 
     // First move and completion
     output logic              move_req_o,
@@ -84,7 +85,7 @@ module mvu_lsu_store
   localparam int unsigned DestW = VRF_BYTE_W + 2;
   localparam int unsigned WriteCountW = $clog2(AXI_MAX_WRITES + 1);
   localparam int unsigned CreditW = 10;
-  localparam int unsigned WriteQueueDepth = 4;
+  localparam int unsigned WriteQueueDepth = 2;
   localparam int unsigned WriteQueueCountW = $clog2(WriteQueueDepth + 1);
   localparam int unsigned BurstIdxW = $clog2(AXI_MAX_WRITES);
 
@@ -373,52 +374,141 @@ module mvu_lsu_store
   assign axi_w_o = w_queue_head.beat;
   assign w_send = axi_w_valid_o && axi_w_ready_i;
 
-  // Bursts waiting for their response, a ring in issue order. Each keeps the
-  // bytes it writes, which younger loads check after the store has left.
+  // Bursts waiting for their response, a ring in issue order
+  logic head_done, head_beats_sent, entry_free_live, entry_free_dead;
   logic [AXI_MAX_WRITES-1:0] wb_valid_q;
-  logic [PADDR_W-1:0] wb_low_q[AXI_MAX_WRITES], wb_high_q[AXI_MAX_WRITES];
-  logic [BurstIdxW-1:0] wb_head_q, wb_tail_q;
-  logic [PADDR_W-1:0] burst_low, burst_high;
+  logic [BurstIdxW:0] wb_head_q, wb_tail_q;
   logic b_take;
-
-  assign burst_low  = aw_started_q ? aw_addr : aw_run.addr;
-  assign burst_high = (aw_len == aw_left) ? aw_run_high : aw_addr + (PADDR_W'(aw_len) << 5) - 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wb_valid_q <= '0;
       wb_head_q  <= '0;
       wb_tail_q  <= '0;
-      for (int index = 0; index < AXI_MAX_WRITES; index++) begin
-        wb_low_q[index]  <= '0;
-        wb_high_q[index] <= '0;
-      end
     end else begin
       if (b_take) begin
-        wb_valid_q[wb_head_q] <= 1'b0;
+        wb_valid_q[wb_head_q[BurstIdxW-1:0]] <= 1'b0;
         wb_head_q <= wb_head_q + 1'b1;
       end
       if (aw_issue) begin
-        wb_valid_q[wb_tail_q] <= 1'b1;
-        wb_low_q[wb_tail_q] <= burst_low;
-        wb_high_q[wb_tail_q] <= burst_high;
+        wb_valid_q[wb_tail_q[BurstIdxW-1:0]] <= 1'b1;
         wb_tail_q <= wb_tail_q + 1'b1;
       end
     end
   end
 
-  assign wb_valid_o = wb_valid_q;
-  assign wb_low_o = wb_low_q;
-  assign wb_high_o = wb_high_q;
+  // Lines of the bursts, for the error address. The RAM is read one cycle
+  // ahead at the next response head. A line written in that cycle to the
+  // address being read comes from its own register instead, because the RAM
+  // returns the old word then.
+  logic [BurstIdxW-1:0] line_read_addr;
+  logic [PADDR_W-6:0] line_read_data, line_written_q, head_line;
+  logic line_bypass_q;
+
+  assign line_read_addr = wb_head_q[BurstIdxW-1:0] + BurstIdxW'(b_take);
+
+  mvu_ram_1r1w #(
+      .DEPTH(AXI_MAX_WRITES),
+      .WIDTH(PADDR_W - 5)
+  ) u_lines (
+      .clk_i    (clk_i),
+      .rd_en_i  (1'b1),
+      .rd_addr_i(line_read_addr),
+      .rd_data_o(line_read_data),
+      .wr_en_i  (aw_issue),
+      .wr_addr_i(wb_tail_q[BurstIdxW-1:0]),
+      .wr_data_i(aw_addr[PADDR_W-1:5]),
+      .wr_mask_i('1)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_bypass_q  <= 1'b0;
+      line_written_q <= '0;
+    end else begin
+      line_bypass_q <= aw_issue && wb_tail_q[BurstIdxW-1:0] == line_read_addr;
+      if (aw_issue) begin
+        line_written_q <= aw_addr[PADDR_W-1:5];
+      end
+    end
+  end
+
+  assign head_line = line_bypass_q ? line_written_q : line_read_data;
+
+  // Byte ranges of completed stores whose bursts still wait for responses,
+  // for the younger loads. A store's range joins the newer of two spans when
+  // it completes, and the span keeps the ring position behind the store's last
+  // burst. A span empties once the responses reach that position, and the
+  // newer span then becomes the older one. Waiting on a completed store can
+  // never deadlock, because it needs nothing more to finish.
+  logic [WRITE_SPANS-1:0] span_used_q, span_used_next;
+  logic [BurstIdxW:0] span_mark_q[WRITE_SPANS];
+  logic [PADDR_W-1:0] span_low_q[WRITE_SPANS], span_high_q[WRITE_SPANS];
+  logic span_new_q, span_old;
+  logic span_add;
+
+  // Bursts of each store still owed a response, cleared when the responses
+  // pass the ring position behind its last burst
+  logic [LSU_INSNS-1:0] sq_pending_q, sq_acked;
+  logic [BurstIdxW:0] sq_mark_q[LSU_INSNS];
+
+  always_comb begin
+    for (int index = 0; index < LSU_INSNS; index++) begin
+      sq_acked[index] = b_take && wb_head_q + 1'b1 == sq_mark_q[index];
+    end
+  end
+
+  assign span_old = !span_new_q;
+  assign span_add = entry_free_live && sq_has_range_q[head_entry] &&
+      sq_pending_q[head_entry] && !sq_acked[head_entry];
+
+  always_comb begin
+    for (int index = 0; index < WRITE_SPANS; index++) begin
+      span_used_next[index] = span_used_q[index] &&
+          !(b_take && wb_head_q + 1'b1 == span_mark_q[index]);
+    end
+    if (span_add) begin
+      span_used_next[span_new_q] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      span_new_q  <= 1'b0;
+      span_used_q <= '0;
+      for (int index = 0; index < WRITE_SPANS; index++) begin
+        span_mark_q[index] <= '0;
+        span_low_q[index]  <= '0;
+        span_high_q[index] <= '0;
+      end
+    end else begin
+      span_used_q <= span_used_next;
+      if (!span_used_next[span_old] && span_used_next[span_new_q]) begin
+        span_new_q <= span_old;
+      end
+      if (span_add) begin
+        span_mark_q[span_new_q] <= sq_mark_q[head_entry];
+        if (!span_used_q[span_new_q] || sq_low_q[head_entry] < span_low_q[span_new_q]) begin
+          span_low_q[span_new_q] <= sq_low_q[head_entry];
+        end
+        if (!span_used_q[span_new_q] || sq_high_q[head_entry] > span_high_q[span_new_q]) begin
+          span_high_q[span_new_q] <= sq_high_q[head_entry];
+        end
+      end
+    end
+  end
+
+  assign span_valid_o = span_used_q;
+  assign span_low_o = span_low_q;
+  assign span_high_o = span_high_q;
 
   // Write responses arrive in burst order on id 0
   assign axi_b_ready_o = rst_ni;
   assign b_take = axi_b_valid_i && axi_b_ready_o;
   assign err_valid_o = b_take && axi_b_i.resp[1];
-  assign err_addr_o = {wb_low_q[wb_head_q][PADDR_W-1:5], 5'b0};
+  assign err_addr_o = {head_line, 5'b0};
 
   // Completion once every beat is on the bus, oldest first
-  logic head_done, head_beats_sent, entry_free_live, entry_free_dead;
 
   assign head_beats_sent = sq_queued_q[head_entry] == '0 || (sq_queued_q[head_entry] == 1 &&
       w_send && w_queue_head.entry == head_entry);
@@ -442,8 +532,10 @@ module mvu_lsu_store
       sq_has_range_q <= '0;
       sq_head_q <= '0;
       sq_tail_q <= '0;
+      sq_pending_q <= '0;
       tag_q <= '0;
       for (int index = 0; index < LSU_INSNS; index++) begin
+        sq_mark_q[index] <= '0;
         sq_slot_q[index] <= '0;
         sq_tag_q[index] <= '0;
         sq_older_q[index] <= '0;
@@ -453,6 +545,7 @@ module mvu_lsu_store
         sq_runs_q[index] <= '0;
       end
     end else begin
+      sq_pending_q <= sq_pending_q & ~sq_acked;
       for (int index = 0; index < LSU_INSNS; index++) begin
         sq_older_q[index] <= sq_older_q[index] & ld_valid_i;
         if (sq_valid_q[index] && flush_i.valid && flush_i.slots[sq_slot_q[index]]) begin
@@ -474,6 +567,7 @@ module mvu_lsu_store
           sq_issued_q[tail_entry] <= 1'b0;
           sq_moved_q[tail_entry] <= 1'b0;
           sq_has_range_q[tail_entry] <= 1'b0;
+          sq_pending_q[tail_entry] <= 1'b0;
           sq_slot_q[tail_entry] <= run_i.slot;
           sq_tag_q[tail_entry] <= tag_q;
           sq_older_q[tail_entry] <= ld_valid_i;
@@ -493,6 +587,10 @@ module mvu_lsu_store
         end
       end
 
+      if (aw_issue) begin
+        sq_pending_q[aw_entry] <= 1'b1;
+        sq_mark_q[aw_entry] <= wb_tail_q + 1'b1;
+      end
       if (aw_issue && aw_needs_move) begin
         sq_moved_q[aw_entry] <= 1'b1;
       end
@@ -507,16 +605,24 @@ module mvu_lsu_store
     end
   end
 
-  // Run ring
+  // Run ring. Entries and tags sit in reset flops rather than a memory,
+  // because Yosys merges a memory read that feeds the reset sd_rq_q straight
+  // into a read port and then leaves the tag bits of sd_rq_o undriven.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       run_head_q <= '0;
       run_read_q <= '0;
       run_aw_q   <= '0;
       run_tail_q <= '0;
+      for (int index = 0; index < RUN_DEPTH; index++) begin
+        run_entry_q[index] <= '0;
+        run_tag_q[index]   <= '0;
+      end
     end else begin
       if (run_push) begin
         run_tail_q <= run_tail_q + 1'b1;
+        run_entry_q[run_tail_q[RunIdxW-1:0]] <= push_entry;
+        run_tag_q[run_tail_q[RunIdxW-1:0]] <= run_i.first ? tag_q : sq_tag_q[open_entry];
       end
       if (read_run_done) begin
         run_read_q <= run_read_q + 1'b1;
@@ -533,8 +639,6 @@ module mvu_lsu_store
   always_ff @(posedge clk_i) begin
     if (run_push) begin
       run_q[run_tail_q[RunIdxW-1:0]] <= run_i;
-      run_entry_q[run_tail_q[RunIdxW-1:0]] <= push_entry;
-      run_tag_q[run_tail_q[RunIdxW-1:0]] <= run_i.first ? tag_q : sq_tag_q[open_entry];
     end
   end
 
@@ -669,9 +773,16 @@ module mvu_lsu_store
   `MVU_ASSERT(BurstsTracked, $countones(wb_valid_q) == int'(writes_out_q), clk_i, rst_ni)
   `MVU_ASSERT(WriteQueueCount, w_queue_count <= ($clog2(WriteQueueDepth + 1))'(WriteQueueDepth),
               clk_i, rst_ni)
-  `MVU_ASSERT(BurstRoom, aw_issue |-> !wb_valid_q[wb_tail_q], clk_i, rst_ni)
-  `MVU_ASSERT(ResponseExpected, axi_b_valid_i |-> wb_valid_q[wb_head_q], clk_i, rst_ni)
+  `MVU_ASSERT(BurstRoom, aw_issue |-> !wb_valid_q[wb_tail_q[BurstIdxW-1:0]], clk_i, rst_ni)
+  `MVU_ASSERT(ResponseExpected, axi_b_valid_i |-> wb_valid_q[wb_head_q[BurstIdxW-1:0]], clk_i,
+              rst_ni)
   `MVU_ASSERT(SingleWriteId, axi_b_valid_i |-> axi_b_i.id == '0, clk_i, rst_ni)
+  `MVU_ASSERT(BurstsInRing, wb_tail_q - wb_head_q == (BurstIdxW + 1)'(writes_out_q), clk_i, rst_ni)
+  `MVU_ASSERT(
+      SpanMarkInRing,
+      span_used_q[0] |-> (BurstIdxW + 1)'(span_mark_q[0] - wb_head_q) <= (BurstIdxW + 1)'(wb_tail_q - wb_head_q),
+      clk_i, rst_ni)
+  `MVU_ASSERT_INIT(TwoSpans, WRITE_SPANS == 2)
   `MVU_ASSERT(OpenRunHasEntry,
               run_push && !run_i.first |-> sq_valid_q[open_entry] && !sq_closed_q[open_entry],
               clk_i, rst_ni)

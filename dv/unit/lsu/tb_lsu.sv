@@ -1094,6 +1094,101 @@ module tb_lsu;
   endtask
 
   // ------------------------------------------------------------------------
+  // What a hung test waits for, printed when a watchdog fires
+  // ------------------------------------------------------------------------
+  function automatic string requester_name(int index);
+    case (index)
+      RQ_LPX:  return "RQ_LPX (pre-pass mask)";
+      RQ_LDX:  return "RQ_LDX (data-phase index)";
+      RQ_LDW:  return "RQ_LDW (load write permission)";
+      RQ_STD:  return "RQ_STD (store data)";
+      default: return $sformatf("requester %0d", index);
+    endcase
+  endfunction
+
+  task automatic report_waiting();
+    $display(
+        "WAITING at cycle %0d: program item %0d of %0d, presented %0d, trap hold %0b, killing %0b",
+        cycle, next_insn, prog.size(), presented, trap_hold, killing);
+
+    // Instructions still holding a slot
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (slot_valid[slot]) begin
+        insn_t insn;
+        string kind, pre_pass, waits;
+        insn = prog[slot_insn[slot]];
+        kind = insn.store ? "store" : "load";
+        pre_pass = !insn.pp_seen ? "pending" : slot_fault[slot] ? "fault" : "clear";
+        waits = insn.pp_seen ? "completion" : "pre-pass result";
+        $display(
+            "  slot %0d: insn %0d %s eew %0d evl %0d vstart %0d vm %0b base %h, pre-pass %s, moved %0b, waits for %s",
+            slot, slot_insn[slot], kind, 8 << insn.eew, insn.evl, insn.vstart, insn.vm, insn.base,
+            pre_pass, slot_moved[slot], waits);
+      end
+    end
+
+    // Channels with a valid not taken or traffic owed
+    if (disp_valid && !disp_ready) $display("  dispatch offered, not taken");
+    if (tlb_req_valid && !tlb_req_ready) $display("  TLB request offered, not taken");
+    if (tlb_queue.size() != 0) $display("  TLB: %0d responses owed", tlb_queue.size());
+    if (kill_busy) $display("  kill_busy high");
+    if (txn_valid && !txn_ready)
+      $display("  run from the address unit offered, not taken (slot %0d)", txn.slot);
+    foreach (rq_valid[index]) begin
+      if (rq_valid[index] && !rq_ready[index]) begin
+        $display("  %s: request of slot %0d offered, not taken", requester_name(index),
+                 rq[index].slot);
+      end
+      if (rq_queue[index].size() != 0) begin
+        $display("  %s: %0d requests held by the hazard check, oldest of slot %0d", requester_name(
+                 index), rq_queue[index].size(), rq_queue[index][0].slot);
+      end
+      if (opnd_queue[index].size() != 0) begin
+        $display("  %s: %0d operands not taken, ready %0b", requester_name(index),
+                 opnd_queue[index].size(), opnd_ready[index]);
+      end
+    end
+    if (wr_valid && !wr_ready) $display("  register file write offered, not taken");
+    if (ar_valid && !ar_ready) $display("  AXI AR offered, not taken");
+    if (aw_valid && !aw_ready) $display("  AXI AW offered, not taken");
+    if (w_valid && !w_ready) $display("  AXI W offered, not taken");
+    foreach (reads[index]) begin
+      $display("  AXI read id %0d addr %h: %0d of %0d beats sent", reads[index].req.id,
+               reads[index].req.addr, reads[index].sent, int'(reads[index].req.len) + 1);
+    end
+    foreach (writes[index]) begin
+      string due;
+      due = writes[index].ready_at == 0 ? "not due" : "due";
+      $display("  AXI write addr %h: %0d of %0d beats received, response %s",
+               writes[index].req.addr, writes[index].received, int'(writes[index].req.len) + 1,
+               due);
+    end
+
+    // Buffers inside the block
+    $display("  address unit: instructions %b, translation buffer %0d used, idle %0b",
+             u_addr.insn_valid_q, u_addr.tb_count, addr_idle);
+    $display("  load side: entries %b, runs %0d, reorder buffer %0d used",
+             u_data.u_load.lq_valid_q, u_data.u_load.run_count, u_data.u_load.u_read.rob_used_q);
+    $display("  store side: entries %b, runs %0d, writes out %0d, data idle %0b",
+             u_data.u_store.sq_valid_q, u_data.u_store.run_count, u_data.u_store.writes_out_q,
+             data_idle);
+    for (int index = 0; index < 2; index++) begin
+      if (u_data.u_store.span_used_q[index]) begin
+        $display("  completed stores awaiting responses: bytes %h to %h",
+                 u_data.u_store.span_low_q[index], u_data.u_store.span_high_q[index]);
+      end
+    end
+    if (u_data.u_load.u_read.ar_active && !u_data.u_load.u_read.order_ok) begin
+      $display("  load reads held behind an older store");
+    end
+  endtask
+
+  task automatic watchdog(string reason);
+    report_waiting();
+    fail(reason);
+  endtask
+
+  // ------------------------------------------------------------------------
   // Checks of the interrupt against the expectation
   // ------------------------------------------------------------------------
   always @(negedge clk) begin
@@ -1120,7 +1215,7 @@ module tb_lsu;
     while (!(next_insn >= prog.size() && presented < 0 && !any_slot_valid() && !killing &&
              kill_timer < 0 && addr_idle && data_idle && writes.size() == 0 && reads.size() == 0)) begin
       @(posedge clk);
-      if (cycle - start > limit) fail("watchdog: program did not finish");
+      if (cycle - start > limit) watchdog("watchdog: program did not finish");
     end
     repeat (5) @(posedge clk);
   endtask
@@ -1443,7 +1538,7 @@ module tb_lsu;
         init_state();
         while (rst_n) begin
           @(posedge clk);
-          if (cycle > limit) fail("watchdog before reset");
+          if (cycle > limit) watchdog("watchdog before reset");
         end
         repeat (3) @(posedge clk);
         reset_models();
@@ -1499,9 +1594,10 @@ module tb_lsu;
 
   // Copy kernel: vle64/vse64 at LMUL 8 against a fixed 40-cycle memory
   task automatic run_bandwidth();
-    int unsigned iterations, start, read_window, write_window;
+    int unsigned iterations, start, read_window, write_window, target_pct;
     real read_rate, write_rate;
     iterations = 64;
+    if (!$value$plusargs("bw_target_pct=%d", target_pct)) target_pct = 80;
     fixed_memory = 1;
     ready_percent = 100;
     rq_ready_percent = 100;
@@ -1528,8 +1624,16 @@ module tb_lsu;
     $display("slots busy %0.2f on average, load life %0d, store life %0d cycles",
              real'(slot_busy_sum) / real'(cycle - start), life_sum[0] / life_count[0],
              life_sum[1] / life_count[1]);
-    if (read_rate < 0.8 * 32.0 || write_rate < 0.8 * 32.0) begin
-      fail("copy bandwidth below 80% of 32 bytes per cycle");
+    if (r_beats != iterations * 16 || w_beats != iterations * 16) begin
+      fail($sformatf(
+           "copy moved %0d read and %0d write beats, expected %0d each",
+           r_beats,
+           w_beats,
+           iterations * 16
+           ));
+    end
+    if (read_rate < real'(target_pct) * 0.32 || write_rate < real'(target_pct) * 0.32) begin
+      fail($sformatf("copy bandwidth below %0d%% of 32 bytes per cycle", target_pct));
     end
   endtask
 
@@ -1559,7 +1663,7 @@ module tb_lsu;
 
   initial begin
     #(64'(MaxCycles) * 10);
-    fail("cycle watchdog expired");
+    watchdog("cycle watchdog expired");
   end
 
 endmodule
