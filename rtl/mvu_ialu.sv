@@ -2,7 +2,8 @@
 // order queue, and a stepper walks each one group by group with one operand
 // request per step. Operands return in request order, are computed across the
 // four lanes in one stage and written in the next as full groups, narrow half
-// groups or runs of mask bits.
+// groups or runs of mask bits. Fixed-point steps take one more stage, for
+// rounding and saturation, and a later step waits behind them to keep order.
 `include "mvu_assert.svh"
 
 module mvu_ialu
@@ -54,6 +55,7 @@ module mvu_ialu
     logic                narrow;
     logic                mask_dst;
     logic                sext;
+    vxrm_e               vxrm;
     logic                read_a;
     logic                scalar_a;
     logic                read_b;
@@ -140,11 +142,12 @@ module mvu_ialu
 
     disp_entry = '0;
     disp_entry.op = op;
-    disp_entry.narrow = op inside {IALU_NSRL, IALU_NSRA};
+    disp_entry.narrow = op inside {IALU_NSRL, IALU_NSRA, IALU_NCLIPU, IALU_NCLIP};
     disp_entry.width = (widen || disp_entry.narrow) ? vsew_e'(disp_uop.sew + 2'd1) : disp_uop.sew;
     disp_entry.mask_dst = op inside {IALU_MSEQ, IALU_MSNE, IALU_MSLTU, IALU_MSLT, IALU_MSLEU,
         IALU_MSLE, IALU_MSGTU, IALU_MSGT, IALU_MADC, IALU_MSBC};
     disp_entry.sext = op inside {IALU_WADD, IALU_WSUB, IALU_SEXT};
+    disp_entry.vxrm = disp_uop.vxrm;
 
     // Source widths: only the narrow vs2 of the widening and extension forms
     // comes from decode, every other source is at the datapath width or SEW
@@ -311,11 +314,18 @@ module mvu_ialu
   logic [    GROUP_W-1:0] e_a_q;
   logic [    GROUP_W-1:0] e_b_q;
   logic [MASK_STEP_W-1:0] e_mask_q;
-  logic                   e_advance;
+  logic                   e_fixed;
+  logic                   e_to_f;
+  logic                   e_to_w;
+  logic                   f_valid_q;
+  logic                   f_free;
   logic                   w_free;
 
-  assign opnd_ready_o = !e_valid_q || w_free;
-  assign e_advance = e_valid_q && w_free;
+  // A fixed-point step moves to the rounding stage, any other step straight
+  // to the write stage once nothing older is left in the rounding stage
+  assign e_to_f = e_valid_q && e_fixed && f_free;
+  assign e_to_w = e_valid_q && !e_fixed && !f_valid_q && w_free;
+  assign opnd_ready_o = !e_valid_q || e_to_f || e_to_w;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -339,13 +349,18 @@ module mvu_ialu
 
   entry_t                  exec;
   logic   [   GROUP_W-1:0] exec_a;
-  logic   [LANE_BYTES-1:0] lane_v0    [NUM_LANES];
-  logic   [    LANE_W-1:0] lane_result[NUM_LANES];
-  logic   [LANE_BYTES-1:0] lane_flag  [NUM_LANES];
-  logic   [  LANE_W/2-1:0] lane_narrow[NUM_LANES];
+  logic   [LANE_BYTES-1:0] lane_v0          [NUM_LANES];
+  logic   [    LANE_W-1:0] lane_early       [NUM_LANES];
+  logic   [  LANE_W/2-1:0] lane_early_narrow[NUM_LANES];
+  logic   [LANE_BYTES-1:0] lane_flag        [NUM_LANES];
+  logic   [    LANE_W-1:0] lane_late        [NUM_LANES];
+  logic   [  LANE_W/2-1:0] lane_late_narrow [NUM_LANES];
+  logic   [LANE_BYTES-1:0] lane_sat         [NUM_LANES];
+  entry_t                  late;
 
-  assign exec   = table_q[e_slot_q];
-  assign exec_a = exec.scalar_a ? {NUM_LANES{exec.scalar}} : e_a_q;
+  assign exec    = table_q[e_slot_q];
+  assign exec_a  = exec.scalar_a ? {NUM_LANES{exec.scalar}} : e_a_q;
+  assign e_fixed = (exec.op >= IALU_SADDU);
 
   // Mask bits of the elements each lane holds
   always_comb begin
@@ -361,15 +376,23 @@ module mvu_ialu
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
     mvu_ialu_lane u_lane (
-        .op_i       (exec.op),
-        .width_i    (exec.width),
-        .use_carry_i(exec.use_carry),
-        .a_i        (exec_a[LANE_W*lane+:LANE_W]),
-        .b_i        (e_b_q[LANE_W*lane+:LANE_W]),
-        .v0_i       (lane_v0[lane]),
-        .result_o   (lane_result[lane]),
-        .flag_o     (lane_flag[lane]),
-        .narrow_o   (lane_narrow[lane])
+        .clk_i         (clk_i),
+        .load_i        (e_to_f),
+        .op_i          (exec.op),
+        .width_i       (exec.width),
+        .use_carry_i   (exec.use_carry),
+        .a_i           (exec_a[LANE_W*lane+:LANE_W]),
+        .b_i           (e_b_q[LANE_W*lane+:LANE_W]),
+        .v0_i          (lane_v0[lane]),
+        .late_op_i     (late.op),
+        .late_width_i  (late.width),
+        .vxrm_i        (late.vxrm),
+        .early_result_o(lane_early[lane]),
+        .flag_o        (lane_flag[lane]),
+        .early_narrow_o(lane_early_narrow[lane]),
+        .result_o      (lane_late[lane]),
+        .narrow_o      (lane_late_narrow[lane]),
+        .sat_o         (lane_sat[lane])
     );
   end
 
@@ -407,23 +430,88 @@ module mvu_ialu
     end
   end
 
-  // Write request
-  wr_req_t exec_wr;
+  // Rounding stage
+
+  logic [     SLOT_W-1:0] f_slot_q;
+  logic [      StepW-1:0] f_step_q;
+  logic                   f_final_q;
+  logic                   f_dst_last_q;
+  logic [MASK_STEP_W-1:0] f_active_q;
+  logic                   f_advance;
+
+  assign f_advance = f_valid_q && w_free;
+  assign f_free = !f_valid_q || w_free;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      f_valid_q <= 1'b0;
+    end else if (f_free) begin
+      f_valid_q <= e_to_f;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (e_to_f) begin
+      f_slot_q <= e_slot_q;
+      f_step_q <= e_step_q;
+      f_final_q <= e_final_q;
+      f_dst_last_q <= e_dst_last_q;
+      f_active_q <= active;
+    end
+  end
+
+  assign late = table_q[f_slot_q];
+
+  // Saturation of the active elements
+  logic step_sat;
+
+  always_comb begin
+    logic [MASK_STEP_W-1:0] elem_sat;
+    elem_sat = '0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      unique case (late.width)
+        SEW_8:   elem_sat[8*lane+:8] = lane_sat[lane];
+        SEW_16:  elem_sat[4*lane+:4] = lane_sat[lane][3:0];
+        SEW_32:  elem_sat[2*lane+:2] = lane_sat[lane][1:0];
+        default: elem_sat[lane] = lane_sat[lane][0];
+      endcase
+    end
+    step_sat = |(elem_sat & f_active_q);
+  end
+
+  // Write request, from the rounding stage when it holds a step and from the
+  // execute stage otherwise
+  entry_t                    out;
+  logic    [      StepW-1:0] out_step;
+  logic    [MASK_STEP_W-1:0] out_active;
+  logic    [     LANE_W-1:0] out_result [NUM_LANES];
+  logic    [   LANE_W/2-1:0] out_narrow [NUM_LANES];
+  wr_req_t                   exec_wr;
+
+  always_comb begin
+    out = f_valid_q ? late : exec;
+    out_step = f_valid_q ? f_step_q : e_step_q;
+    out_active = f_valid_q ? f_active_q : active;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      out_result[lane] = f_valid_q ? lane_late[lane] : lane_early[lane];
+      out_narrow[lane] = f_valid_q ? lane_late_narrow[lane] : lane_early_narrow[lane];
+    end
+  end
 
   always_comb begin
     logic [ELEM_IDX_W-1:0] step_base;
-    step_base = ELEM_IDX_W'(e_step_q) << elem_log(exec.width);
+    step_base = ELEM_IDX_W'(out_step) << elem_log(out.width);
 
     exec_wr = '0;
-    exec_wr.slot = e_slot_q;
-    exec_wr.last = e_dst_last_q;
+    exec_wr.slot = f_valid_q ? f_slot_q : e_slot_q;
+    exec_wr.last = f_valid_q ? f_dst_last_q : e_dst_last_q;
 
-    if (exec.mask_dst) begin
+    if (out.mask_dst) begin
       exec_wr.kind = WR_MASK;
-      exec_wr.group = {exec.vd, 1'b0} + GROUP_IDX_W'(step_base >> $clog2(MaskBitsPerGroup));
+      exec_wr.group = {out.vd, 1'b0} + GROUP_IDX_W'(step_base >> $clog2(MaskBitsPerGroup));
       exec_wr.bit_offset = step_base[7:0];
-      exec_wr.be = active;
-      unique case (exec.width)
+      exec_wr.be = out_active;
+      unique case (out.width)
         SEW_8: exec_wr.data[31:0] = {lane_flag[3], lane_flag[2], lane_flag[1], lane_flag[0]};
         SEW_16:
         exec_wr.data[15:0] = {
@@ -436,32 +524,32 @@ module mvu_ialu
         default:
         exec_wr.data[3:0] = {lane_flag[3][0], lane_flag[2][0], lane_flag[1][0], lane_flag[0][0]};
       endcase
-    end else if (exec.narrow) begin
+    end else if (out.narrow) begin
       exec_wr.kind  = WR_NARROW;
-      exec_wr.group = {exec.vd, 1'b0} + GROUP_IDX_W'(e_step_q >> 1);
-      exec_wr.half  = e_step_q[0];
+      exec_wr.group = {out.vd, 1'b0} + GROUP_IDX_W'(out_step >> 1);
+      exec_wr.half  = out_step[0];
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        exec_wr.data[LANE_W*lane+:LANE_W/2] = lane_narrow[lane];
+        exec_wr.data[LANE_W*lane+:LANE_W/2] = out_narrow[lane];
         for (int byte_index = 0; byte_index < LANE_BYTES / 2; byte_index++) begin
-          unique case (exec.width)
-            SEW_16:  exec_wr.be[8*lane+byte_index] = active[4*lane+byte_index];
-            SEW_32:  exec_wr.be[8*lane+byte_index] = active[2*lane+byte_index/2];
-            default: exec_wr.be[8*lane+byte_index] = active[lane];
+          unique case (out.width)
+            SEW_16:  exec_wr.be[8*lane+byte_index] = out_active[4*lane+byte_index];
+            SEW_32:  exec_wr.be[8*lane+byte_index] = out_active[2*lane+byte_index/2];
+            default: exec_wr.be[8*lane+byte_index] = out_active[lane];
           endcase
         end
       end
     end else begin
       exec_wr.kind  = WR_FULL;
-      exec_wr.group = {exec.vd, 1'b0} + GROUP_IDX_W'(e_step_q);
+      exec_wr.group = {out.vd, 1'b0} + GROUP_IDX_W'(out_step);
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        exec_wr.data[LANE_W*lane+:LANE_W] = lane_result[lane];
+        exec_wr.data[LANE_W*lane+:LANE_W] = out_result[lane];
       end
       for (int byte_index = 0; byte_index < GROUP_BYTES; byte_index++) begin
-        unique case (exec.width)
-          SEW_8:   exec_wr.be[byte_index] = active[byte_index];
-          SEW_16:  exec_wr.be[byte_index] = active[byte_index/2];
-          SEW_32:  exec_wr.be[byte_index] = active[byte_index/4];
-          default: exec_wr.be[byte_index] = active[byte_index/8];
+        unique case (out.width)
+          SEW_8:   exec_wr.be[byte_index] = out_active[byte_index];
+          SEW_16:  exec_wr.be[byte_index] = out_active[byte_index/2];
+          SEW_32:  exec_wr.be[byte_index] = out_active[byte_index/4];
+          default: exec_wr.be[byte_index] = out_active[byte_index/8];
         endcase
       end
     end
@@ -472,16 +560,23 @@ module mvu_ialu
   logic    w_valid_q;
   logic    w_write_q;
   logic    w_final_q;
+  logic    w_sat_q;
+  logic    sat_run_q;
   wr_req_t w_req_q;
   logic    w_drain;
+  logic    w_load;
+  logic    w_final;
   logic    cpl_valid_q;
-  cpl_t    cpl_q;
+  logic [SLOT_W-1:0] cpl_slot_q;
+  logic    cpl_vxsat_q;
 
   // A step with no active element is not written but still passes through
   // here, so completion always follows the last step in order.
   assign w_drain = w_valid_q && (!w_write_q || wr_ready_i);
   assign w_free = !w_valid_q || w_drain;
   assign write_completes = w_drain && w_final_q;
+  assign w_load = f_advance || e_to_w;
+  assign w_final = f_valid_q ? f_final_q : e_final_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -489,15 +584,26 @@ module mvu_ialu
       w_write_q <= 1'b0;
       w_final_q <= 1'b0;
     end else if (w_free) begin
-      w_valid_q <= e_advance;
-      w_write_q <= e_advance && (exec_wr.be != '0);
-      w_final_q <= e_advance && e_final_q;
+      w_valid_q <= w_load;
+      w_write_q <= w_load && (exec_wr.be != '0);
+      w_final_q <= w_load && w_final;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (e_advance) begin
+    if (w_load) begin
       w_req_q <= exec_wr;
+      w_sat_q <= f_valid_q && step_sat;
+    end
+  end
+
+  // Steps drain in order, so one running bit collects the saturation of the
+  // instruction in the write stage
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sat_run_q <= 1'b0;
+    end else if (w_drain) begin
+      sat_run_q <= !w_final_q && (sat_run_q || w_sat_q);
     end
   end
 
@@ -507,25 +613,28 @@ module mvu_ialu
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cpl_valid_q <= 1'b0;
-      cpl_q <= '0;
+      cpl_slot_q  <= '0;
+      cpl_vxsat_q <= 1'b0;
     end else begin
       cpl_valid_q <= write_completes || empty_retire;
       if (write_completes) begin
-        cpl_q.slot <= w_req_q.slot;
+        cpl_slot_q  <= w_req_q.slot;
+        cpl_vxsat_q <= sat_run_q || w_sat_q;
       end else if (empty_retire) begin
-        cpl_q.slot <= order_slot;
+        cpl_slot_q  <= order_slot;
+        cpl_vxsat_q <= 1'b0;
       end
     end
   end
 
   assign cpl_valid_o = cpl_valid_q;
-  assign cpl_o = cpl_q;
+  assign cpl_o = '{slot: cpl_slot_q, vxsat: cpl_vxsat_q, default: '0};
 
   // Slot occupancy, for the checks below
   always_comb begin
     busy_d = busy_q;
     if (cpl_valid_q) begin
-      busy_d[cpl_q.slot] = 1'b0;
+      busy_d[cpl_slot_q] = 1'b0;
     end
     if (disp_fire) begin
       busy_d[disp_i.slot] = 1'b1;
@@ -542,9 +651,9 @@ module mvu_ialu
 
   // Decode fields this unit does not use, and entry fields a stage does not read
   logic unused_fields;
-  assign unused_fields = ^{head, exec, disp_uop.unit, disp_uop.lmul, disp_uop.eew_d, disp_uop.eew_a,
+  assign unused_fields = ^{head, exec, late, out, disp_uop.unit, disp_uop.lmul, disp_uop.eew_d, disp_uop.eew_a,
                            disp_uop.mask_dst, disp_uop.vta, disp_uop.vma, disp_uop.rs2,
-                           disp_uop.frm, disp_uop.vxrm, disp_uop.mem, disp_uop.rd_groups,
+                           disp_uop.frm, disp_uop.mem, disp_uop.rd_groups,
                            disp_uop.wr_groups, opnd_i.c, opnd_i.ctx[CTX_W-1:CtxDstLast+1]};
 
   // Checks
@@ -555,9 +664,9 @@ module mvu_ialu
   `MVU_ASSERT_KNOWN(WrValidKnown, wr_valid_o, clk_i, rst_ni)
   `MVU_ASSERT_KNOWN(CplValidKnown, cpl_valid_o, clk_i, rst_ni)
   `MVU_ASSERT(DispIsIalu, disp_valid_i |-> disp_uop.unit == UNIT_IALU, clk_i, rst_ni)
-  `MVU_ASSERT(DispNoFixedPoint, disp_valid_i |-> disp_uop.op <= OP_W'(IALU_MVNR), clk_i, rst_ni)
+  `MVU_ASSERT(DispOpKnown, disp_valid_i |-> disp_uop.op <= OP_W'(IALU_NCLIP), clk_i, rst_ni)
   `MVU_ASSERT(DispSlotFree,
-              disp_fire |-> !busy_q[disp_i.slot] || (cpl_valid_q && cpl_q.slot == disp_i.slot),
+              disp_fire |-> !busy_q[disp_i.slot] || (cpl_valid_q && cpl_slot_q == disp_i.slot),
               clk_i, rst_ni)
   `MVU_ASSERT(DispMaskDstAgrees, disp_valid_i |-> disp_uop.mask_dst == disp_entry.mask_dst, clk_i,
               rst_ni)

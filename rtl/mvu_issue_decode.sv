@@ -434,10 +434,9 @@ module mvu_issue_decode
 
   logic extra_mode;
 
-  // Fixed point in the ALU and strided, indexed and segment accesses come
-  // with the full unit set. Until then they trap like an absent unit.
-  assign extra_mode = (unit == UNIT_IALU && op > OP_W'(IALU_MVNR)) ||
-      (is_mem && (mop != MOP_UNIT || (umop != UMOP_WHOLE && nf != 3'd0)));
+  // Strided, indexed and segment accesses come with the full unit set.
+  // Until then they trap like an absent unit.
+  assign extra_mode = is_mem && (mop != MOP_UNIT || (umop != UMOP_WHOLE && nf != 3'd0));
   assign built = BuiltUnits[unit] && (&BuiltUnits || !extra_mode);
 
   always_comb begin

@@ -22,6 +22,7 @@ package ialu_ref_pkg;
     int              ext_log;
     bit              wide_b;
     int              nr;
+    vxrm_e           vxrm;
   } insn_t;
 
   function automatic bit is_widening(ialu_op_e op);
@@ -29,7 +30,11 @@ package ialu_ref_pkg;
   endfunction
 
   function automatic bit is_narrowing(ialu_op_e op);
-    return op inside {IALU_NSRL, IALU_NSRA};
+    return op inside {IALU_NSRL, IALU_NSRA, IALU_NCLIPU, IALU_NCLIP};
+  endfunction
+
+  function automatic bit is_fixed_point(ialu_op_e op);
+    return op inside {[IALU_SADDU : IALU_NCLIP]};
   endfunction
 
   function automatic bit is_extension(ialu_op_e op);
@@ -78,10 +83,78 @@ package ialu_ref_pkg;
     return longint'(value << (64 - bits)) >>> (64 - bits);
   endfunction
 
+  // Fixed-point rounding (RISC-V V specification, section 3.8): the increment
+  // added after shifting v right by d bits
+  function automatic bit round_increment(logic [127:0] v, int d, vxrm_e vxrm);
+    bit round_bit;
+    bit below;
+    bit kept;
+    if (d == 0) return 1'b0;
+    round_bit = v[d-1];
+    below = 1'b0;
+    for (int i = 0; i < d - 1; i++) below |= v[i];
+    kept = v[d];
+    unique case (vxrm)
+      VXRM_RNU: return round_bit;
+      VXRM_RNE: return round_bit && (below || kept);
+      VXRM_RDN: return 1'b0;
+      default:  return !kept && (round_bit || below);
+    endcase
+  endfunction
+
+  function automatic logic [127:0] roundoff_unsigned(logic [127:0] v, int d, vxrm_e vxrm);
+    return (v >> d) + 128'(round_increment(v, d, vxrm));
+  endfunction
+
+  function automatic logic signed [127:0] roundoff_signed(logic signed [127:0] v, int d,
+                                                          vxrm_e vxrm);
+    return (v >>> d) + $signed(128'(round_increment(v, d, vxrm)));
+  endfunction
+
+  function automatic logic signed [127:0] wide_unsigned(longint unsigned value, int bits);
+    return 128'(trunc(value, bits));
+  endfunction
+
+  function automatic logic signed [127:0] wide_signed(longint unsigned value, int bits);
+    return 128'(sext(value, bits));
+  endfunction
+
+  // Clamp to the range of an n-bit integer, noting saturation
+  function automatic longint unsigned clamp_unsigned(logic signed [127:0] v, int n, ref bit sat);
+    logic signed [127:0] top;
+    top = (128'sd1 <<< n) - 1;
+    if (v > top) begin
+      sat = 1'b1;
+      return 64'(top);
+    end
+    if (v < 0) begin
+      sat = 1'b1;
+      return 0;
+    end
+    return 64'(v);
+  endfunction
+
+  function automatic longint unsigned clamp_signed(logic signed [127:0] v, int n, ref bit sat);
+    logic signed [127:0] top;
+    logic signed [127:0] bottom;
+    top = (128'sd1 <<< (n - 1)) - 1;
+    bottom = -(128'sd1 <<< (n - 1));
+    if (v > top) begin
+      sat = 1'b1;
+      return 64'(top);
+    end
+    if (v < bottom) begin
+      sat = 1'b1;
+      return 64'(bottom);
+    end
+    return 64'(v);
+  endfunction
+
   class ialu_ref_model;
     byte unsigned vrf[VrfBytes];
     byte unsigned source[VrfBytes];
     bit touched[VrfBits];
+    bit vxsat;
 
     function longint unsigned element(int vreg, int index, int bits);
       longint unsigned value = 0;
@@ -113,6 +186,7 @@ package ialu_ref_pkg;
     function void execute(insn_t in);
       int s = in.sew;
       source = vrf;
+      vxsat  = 1'b0;
       foreach (touched[i]) touched[i] = 1'b0;
 
       // Whole-register move copies bytes from vstart on
@@ -187,6 +261,34 @@ package ialu_ref_pkg;
             r = sext(b, 2 * s) >>> (a % (2 * s));
             put(in.vd, i, s, r);
           end
+          IALU_SADDU:
+          put(in.vd, i, s, clamp_unsigned(wide_unsigned(b, s) + wide_unsigned(a, s), s, vxsat));
+          IALU_SSUBU:
+          put(in.vd, i, s, clamp_unsigned(wide_unsigned(b, s) - wide_unsigned(a, s), s, vxsat));
+          IALU_SADD:
+          put(in.vd, i, s, clamp_signed(wide_signed(b, s) + wide_signed(a, s), s, vxsat));
+          IALU_SSUB:
+          put(in.vd, i, s, clamp_signed(wide_signed(b, s) - wide_signed(a, s), s, vxsat));
+          IALU_AADDU:
+          put(in.vd, i, s, 64'(roundoff_unsigned(
+              wide_unsigned(b, s) + wide_unsigned(a, s), 1, in.vxrm)));
+          IALU_ASUBU:
+          put(in.vd, i, s, 64'(roundoff_unsigned(
+              wide_unsigned(b, s) - wide_unsigned(a, s), 1, in.vxrm)));
+          IALU_AADD:
+          put(in.vd, i, s, 64'(roundoff_signed(wide_signed(b, s) + wide_signed(a, s), 1, in.vxrm)));
+          IALU_ASUB:
+          put(in.vd, i, s, 64'(roundoff_signed(wide_signed(b, s) - wide_signed(a, s), 1, in.vxrm)));
+          IALU_SSRL:
+          put(in.vd, i, s, 64'(roundoff_unsigned(wide_unsigned(b, s), int'(a % s), in.vxrm)));
+          IALU_SSRA:
+          put(in.vd, i, s, 64'(roundoff_signed(wide_signed(b, s), int'(a % s), in.vxrm)));
+          IALU_NCLIPU:
+          put(in.vd, i, s, clamp_unsigned(
+              roundoff_unsigned(wide_unsigned(b, 2 * s), int'(a % (2 * s)), in.vxrm), s, vxsat));
+          IALU_NCLIP:
+          put(in.vd, i, s, clamp_signed(
+              roundoff_signed(wide_signed(b, 2 * s), int'(a % (2 * s)), in.vxrm), s, vxsat));
           default: ;
         endcase
       end

@@ -61,6 +61,7 @@ module tb_ialu;
   bit                             dense;
   bit                             rate;
   bit                             widen_scalar;
+  int                             fixed_pct;
   int                             widen_index;
   bit                             trace;
 
@@ -79,6 +80,7 @@ module tb_ialu;
   bit            [NUM_GROUPS-1:0] slot_rd_pend   [NUM_SLOTS];
   bit            [NUM_GROUPS-1:0] slot_written   [NUM_SLOTS];
   insn_t                          slot_insn      [NUM_SLOTS];
+  bit                             slot_vxsat     [NUM_SLOTS];
 
   // Register file side
   typedef struct {
@@ -205,9 +207,16 @@ module tb_ialu;
       int vlmax;
       int roll;
 
-      in = '{default: 0, op: IALU_ADD};
+      in = '{default: 0, op: IALU_ADD, vxrm: VXRM_RNU};
       in.op = ialu_op_e'($urandom_range(int'(IALU_MVNR), 0));
       sew_log = $urandom_range(6, 3);
+
+      // Fixed point, with every rounding mode
+      if (fixed_pct > 0) begin
+        if (chance(fixed_pct))
+          in.op = ialu_op_e'($urandom_range(int'(IALU_NCLIP), int'(IALU_SADDU)));
+        in.vxrm = vxrm_e'($urandom_range(3, 0));
+      end
 
       // Widening scalar forms, walking every op, SEW and sign of the scalar
       if (widen_scalar) begin
@@ -277,7 +286,7 @@ module tb_ialu;
 
   // Independent LMUL 8 adds for the throughput check
   function automatic insn_t rate_insn();
-    insn_t in = '{default: 0, op: IALU_ADD};
+    insn_t in = '{default: 0, op: IALU_ADD, vxrm: VXRM_RNU};
     in.sew = 8 << $urandom_range(3, 0);
     in.lmul_log = 3;
     in.vl = VLEN * 8 / in.sew;
@@ -328,7 +337,7 @@ module tb_ialu;
     uop.vs2 = VREG_W'(in.vs2);
     uop.scalar = in.scalar;
     uop.frm = FRM_RNE;
-    uop.vxrm = VXRM_RNU;
+    uop.vxrm = in.vxrm;
     uop.wr_groups = group_range(in.vd, dst_regs(in));
     if (has_vs1(in)) uop.rd_groups |= group_range(in.vs1, vs1_regs(in));
     if (has_vs2(in)) uop.rd_groups |= group_range(in.vs2, vs2_regs(in));
@@ -338,7 +347,7 @@ module tb_ialu;
 
   function automatic string describe(insn_t in);
     return $sformatf(
-        "%s sew %0d lmul_log %0d vl %0d vstart %0d vm %0d scalar %0d vd %0d vs1 %0d vs2 %0d ext %0d wide %0d nr %0d",
+        "%s sew %0d lmul_log %0d vl %0d vstart %0d vm %0d scalar %0d vd %0d vs1 %0d vs2 %0d ext %0d wide %0d nr %0d vxrm %0d",
         in.op.name(),
         in.sew,
         in.lmul_log,
@@ -351,7 +360,8 @@ module tb_ialu;
         in.vs2,
         in.ext_log,
         in.wide_b,
-        in.nr
+        in.nr,
+        in.vxrm
     );
   endfunction
 
@@ -495,7 +505,17 @@ module tb_ialu;
   function automatic void accept_completion(cpl_t c);
     int s = int'(c.slot);
     if (!slot_valid[s]) fail($sformatf("completion from idle slot %0d", s));
-    if (c.fflags != '0 || c.vxsat || c.scalar != '0) fail("completion carries flags or a scalar");
+    if (c.fflags != '0 || c.scalar != '0) fail("completion carries flags or a scalar");
+    if (c.vxsat != slot_vxsat[s])
+      fail($sformatf(
+           "slot %0d completed with vxsat %0d, expected %0d: %s",
+           s,
+           c.vxsat,
+           slot_vxsat[s],
+           describe(
+               slot_insn[s]
+           )
+           ));
     for (int position = 0; position < VrfBits; position++) begin
       if (exp_en[s][position] != got_en[s][position])
         fail($sformatf(
@@ -521,7 +541,8 @@ module tb_ialu;
     int s = pending_slot;
     model.execute(pending_insn);
     exp_vrf[s] = model.vrf;
-    exp_en[s]  = model.touched;
+    exp_en[s] = model.touched;
+    slot_vxsat[s] = model.vxsat;
     for (int i = 0; i < VrfBits; i++) got_en[s][i] = 1'b0;
     slot_valid[s] = 1'b1;
     slot_age[s] = dispatch_age++;
@@ -633,8 +654,24 @@ module tb_ialu;
     rate = 1'b0;
     widen_scalar = 1'b0;
     widen_index = 0;
+    fixed_pct = 0;
     unique case (test_name)
       "random": ;
+      "fixed":  fixed_pct = 70;
+      "fixed_stall": begin
+        fixed_pct = 70;
+        num_insns = 300;
+        rq_pct = 30;
+        opnd_pct = 30;
+        wr_pct = 25;
+        opnd_delay_max = 6;
+      end
+      "fixed_dense": begin
+        fixed_pct = 50;
+        num_insns = 600;
+        dense = 1'b1;
+        disp_pct = 100;
+      end
       "stall": begin
         num_insns = 300;
         rq_pct = 30;
