@@ -21,11 +21,18 @@ elab:
 test:
 	mkdir -p $(BUILD)
 	python3 dv/ref/gen_fp_vectors.py --out $(BUILD)/fpvec/ci --count 2000 --seed 1
+	python3 dv/unit/fma/gen_fma_vectors.py --op all --width all --rm all --count 2000 --seed 1 \
+		> $(BUILD)/fpvec/fma_sample.txt
 	bash dv/spike/run_spike.sh $(BUILD)/spike
 	BUILD=$(BUILD) bash dv/run_tests.sh dv/tests.list
 
 mutants:
 	BUILD=$(BUILD) bash dv/mutants/run.sh
+
+# FP acceptance run, outside CI: FPVEC_COUNT operand sets (default one million)
+# for every operation, format and rounding mode of the FP unit testbenches
+fpvec:
+	BUILD=$(BUILD) bash dv/fpvec.sh
 
 model:
 	$(MAKE) -C model BUILD=$(abspath $(BUILD))/model all counterexamples
@@ -60,10 +67,11 @@ synth: syn-copy-mvu_top
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 
-# One unit alone at full size, synthesized and timed (make synth-mvu_fma)
+# One unit alone at full size, synthesized and timed (make synth-mvu_fma).
+# Its submodules are kept, so the report can name what dominates it.
 synth-%: syn-copy-%
-	$(call ORFS,$*) synth
-	$(call ORFS,$*) run RUN_SCRIPT=$(CURDIR)/syn/report.tcl \
+	$(call ORFS,$*) SYNTH_HIERARCHICAL=1 synth
+	$(call ORFS,$*) SYNTH_HIERARCHICAL=1 run RUN_SCRIPT=$(CURDIR)/syn/report.tcl \
 		RUN_LOG_NAME_STEM=report REPORT_FILE=$(SYN_BUILD)/synth_$*.txt
 
 # A unit still past 40,000 cells after synthesis stops here, because its

@@ -1,27 +1,49 @@
-// Leading-zero counter; all-zero input gives WIDTH and sets empty_o
+// Leading-zero counter as a balanced tree of halves; all-zero input gives WIDTH and sets empty_o
 `include "mvu_assert.svh"
 
 module mvu_lzc #(
-  parameter int unsigned WIDTH = 64,
-  localparam int unsigned CountW = $clog2(WIDTH + 1)
+    parameter  int unsigned WIDTH  = 64,
+    localparam int unsigned CountW = $clog2(WIDTH + 1)
 ) (
-  input  logic [ WIDTH-1:0] data_i,
-  output logic [CountW-1:0] count_o,
-  output logic              empty_o
+    input  logic [ WIDTH-1:0] data_i,
+    output logic [CountW-1:0] count_o,
+    output logic              empty_o
 );
 
-  // Priority encoder, the highest set bit wins
-  always_comb begin
-    count_o = CountW'(WIDTH);
-    for (int unsigned bit_index = 0; bit_index < WIDTH; bit_index++) begin
-      if (data_i[bit_index]) begin
-        count_o = CountW'(WIDTH - 1 - bit_index);
-      end
-    end
+  if (WIDTH == 1) begin : g_leaf
+    assign count_o = CountW'(!data_i[0]);
+    assign empty_o = !data_i[0];
+  end else begin : g_split
+    localparam int unsigned HighW = 1 << ($clog2(WIDTH) - 1);
+    localparam int unsigned LowW = WIDTH - HighW;
+    localparam int unsigned HighCountW = $clog2(HighW + 1);
+    localparam int unsigned LowCountW = $clog2(LowW + 1);
+
+    logic [HighCountW-1:0] high_count;
+    logic [ LowCountW-1:0] low_count;
+    logic high_empty, low_empty;
+
+    mvu_lzc #(
+        .WIDTH(HighW)
+    ) u_high (
+        .data_i (data_i[WIDTH-1-:HighW]),
+        .count_o(high_count),
+        .empty_o(high_empty)
+    );
+
+    mvu_lzc #(
+        .WIDTH(LowW)
+    ) u_low (
+        .data_i (data_i[LowW-1:0]),
+        .count_o(low_count),
+        .empty_o(low_empty)
+    );
+
+    // The high half is a power of two, so its full count is HighW
+    assign count_o = high_empty ? CountW'(HighW) + CountW'(low_count) : CountW'(high_count);
+    assign empty_o = high_empty && low_empty;
   end
 
-  assign empty_o = (data_i == '0);
-
-  `MVU_ASSERT_INIT(WidthAtLeastTwo, WIDTH >= 2)
+  `MVU_ASSERT_INIT(WidthNonZero, WIDTH >= 1)
 
 endmodule

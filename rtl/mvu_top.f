@@ -1,6 +1,7 @@
 +incdir+rtl
 rtl/mvu_pkg.sv
 rtl/mvu_issue_pkg.sv
+rtl/mvu_fma_pkg.sv
 rtl/mvu_fifo.sv
 rtl/mvu_ram_1r1w.sv
 rtl/mvu_lzc.sv
@@ -21,6 +22,16 @@ rtl/mvu_vrf_lane.sv
 rtl/mvu_vrf.sv
 rtl/mvu_ialu_lane.sv
 rtl/mvu_ialu.sv
+rtl/mvu_imul_tree.sv
+rtl/mvu_imul_lane.sv
+rtl/mvu_imul_div.sv
+rtl/mvu_imul.sv
+rtl/mvu_fma_lzc.sv
+rtl/mvu_fma_csa.sv
+rtl/mvu_fma_core.sv
+rtl/mvu_fma_lane.sv
+rtl/mvu_fma_wb.sv
+rtl/mvu_fma.sv
 rtl/mvu_lsu_addr_walk.sv
 rtl/mvu_lsu_addr_send.sv
 rtl/mvu_lsu_addr.sv

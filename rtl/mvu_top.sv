@@ -210,6 +210,44 @@ module mvu_top
     .cpl_o       (cpl[WP_IALU])
   );
 
+  mvu_fma u_fma (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .disp_valid_i(unit_disp_valid[UNIT_FMA]),
+    .disp_ready_o(unit_disp_ready[UNIT_FMA]),
+    .disp_i      (unit_disp),
+    .rq_valid_o  (rq_valid[RQ_FMA]),
+    .rq_ready_i  (rq_ready[RQ_FMA]),
+    .rq_o        (rq[RQ_FMA]),
+    .opnd_valid_i(opnd_valid[RQ_FMA]),
+    .opnd_ready_o(opnd_ready[RQ_FMA]),
+    .opnd_i      (opnd[RQ_FMA]),
+    .wr_valid_o  (wr_valid[WP_FMA]),
+    .wr_ready_i  (wr_ready[WP_FMA]),
+    .wr_o        (wr[WP_FMA]),
+    .cpl_valid_o (cpl_valid[WP_FMA]),
+    .cpl_o       (cpl[WP_FMA])
+  );
+
+  mvu_imul u_imul (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .disp_valid_i(unit_disp_valid[UNIT_IMUL]),
+    .disp_ready_o(unit_disp_ready[UNIT_IMUL]),
+    .disp_i      (unit_disp),
+    .rq_valid_o  (rq_valid[RQ_IMUL]),
+    .rq_ready_i  (rq_ready[RQ_IMUL]),
+    .rq_o        (rq[RQ_IMUL]),
+    .opnd_valid_i(opnd_valid[RQ_IMUL]),
+    .opnd_ready_o(opnd_ready[RQ_IMUL]),
+    .opnd_i      (opnd[RQ_IMUL]),
+    .wr_valid_o  (wr_valid[WP_IMUL]),
+    .wr_ready_i  (wr_ready[WP_IMUL]),
+    .wr_o        (wr[WP_IMUL]),
+    .cpl_valid_o (cpl_valid[WP_IMUL]),
+    .cpl_o       (cpl[WP_IMUL])
+  );
+
   mvu_lsu_addr u_lsu_addr (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
@@ -294,10 +332,8 @@ module mvu_top
   );
 
   // Channels of units not in this build
-  localparam logic [NUM_RQ-1:0] RqAbsent = (NUM_RQ'(1) << RQ_IMUL) | (NUM_RQ'(1) << RQ_FMA) |
-      (NUM_RQ'(1) << RQ_FDIV) | (NUM_RQ'(1) << RQ_PERM);
-  localparam logic [NUM_WP-1:0] WpAbsent = (NUM_WP'(1) << WP_IMUL) | (NUM_WP'(1) << WP_FMA) |
-      (NUM_WP'(1) << WP_FDIV) | (NUM_WP'(1) << WP_PERM);
+  localparam logic [NUM_RQ-1:0] RqAbsent = (NUM_RQ'(1) << RQ_FDIV) | (NUM_RQ'(1) << RQ_PERM);
+  localparam logic [NUM_WP-1:0] WpAbsent = (NUM_WP'(1) << WP_FDIV) | (NUM_WP'(1) << WP_PERM);
 
   for (genvar rq_index = 0; rq_index < NUM_RQ; rq_index++) begin : g_rq_absent
     if (RqAbsent[rq_index]) begin : g_tie
@@ -316,8 +352,6 @@ module mvu_top
     end
   end
 
-  assign unit_disp_ready[UNIT_IMUL] = 1'b0;
-  assign unit_disp_ready[UNIT_FMA] = 1'b0;
   assign unit_disp_ready[UNIT_FDIV] = 1'b0;
   assign unit_disp_ready[UNIT_PERM] = 1'b0;
 

@@ -1,0 +1,11 @@
++incdir+rtl
+rtl/mvu_pkg.sv
+rtl/mvu_fma_pkg.sv
+rtl/mvu_fifo.sv
+rtl/mvu_fma_lzc.sv
+rtl/mvu_fma_csa.sv
+rtl/mvu_fma_core.sv
+rtl/mvu_fma_lane.sv
+rtl/mvu_fma_wb.sv
+rtl/mvu_fma.sv
+dv/unit/fma/tb_fma.sv

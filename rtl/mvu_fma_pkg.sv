@@ -1,0 +1,38 @@
+// Types shared by the FMA unit, its lanes and its datapath cores
+package mvu_fma_pkg;
+  import mvu_pkg::*;
+
+  // Where a core operand comes from: vs1 or the scalar (A), vs2 (B), vd (C),
+  // or a constant (1.0 as multiplier, the product-signed zero as addend)
+  typedef enum logic [1:0] {
+    FSRC_A     = 2'd0,
+    FSRC_B     = 2'd1,
+    FSRC_C     = 2'd2,
+    FSRC_CONST = 2'd3
+  } fma_src_e;
+
+  typedef struct packed {
+    fma_src_e sel_m1;
+    fma_src_e sel_m2;
+    fma_src_e sel_add;
+    vsew_e    fmt_m1;
+    vsew_e    fmt_m2;
+    vsew_e    fmt_add;
+    vsew_e    fmt_dst;
+    logic     neg_prod;
+    logic     neg_add;
+    frm_e     rm;
+  } fma_ctl_t;
+
+  // Write-back buffer entry without its data
+  typedef struct packed {
+    logic                   write;
+    logic                   final_step;
+    logic                   last;
+    logic [SLOT_W-1:0]      slot;
+    logic [GROUP_IDX_W-1:0] group;
+    logic [4:0]             fflags;
+    logic [GROUP_BYTES-1:0] be;
+  } wb_ctl_t;
+
+endpackage
