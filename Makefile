@@ -23,6 +23,8 @@ test:
 	python3 dv/ref/gen_fp_vectors.py --out $(BUILD)/fpvec/ci --count 2000 --seed 1
 	python3 dv/unit/fma/gen_fma_vectors.py --op all --width all --rm all --count 2000 --seed 1 \
 		> $(BUILD)/fpvec/fma_sample.txt
+	python3 dv/unit/fdiv/gen_fdiv_vectors.py --list dv/unit/fdiv/fpvec.list --count 100 --seed 1 \
+		> $(BUILD)/fpvec/fdiv_sample.txt
 	bash dv/spike/run_spike.sh $(BUILD)/spike
 	BUILD=$(BUILD) bash dv/run_tests.sh dv/tests.list
 

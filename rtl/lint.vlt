@@ -5,7 +5,7 @@ lint_off -rule UNUSEDPARAM -file "*/mvu_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/mvu_pkg.sv" -match "*function variable*"
 // huge is the 2 MiB flag of the translation response; the generated C++ never uses it as a keyword
 lint_off -rule SYMRSVDWORD -file "*/mvu_pkg.sv" -match "*huge*"
-// Channel bits of the FP divide and permutation units, which this build leaves out
+// Channel bits of the permutation unit, which this build leaves out
 lint_off -rule UNUSEDSIGNAL -file "*/mvu_top.sv" -match "*'rq_ready'*"
 lint_off -rule UNUSEDSIGNAL -file "*/mvu_top.sv" -match "*'opnd_valid'*"
 lint_off -rule UNUSEDSIGNAL -file "*/mvu_top.sv" -match "*'wr_ready'*"

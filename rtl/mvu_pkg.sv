@@ -133,7 +133,7 @@ package mvu_pkg;
   localparam int unsigned NUM_UNITS = 6;
 
   // Units present in this build; decode answers the others with illegal instruction
-  localparam logic [NUM_UNITS-1:0] UNITS_BUILT = 6'b10_0111;
+  localparam logic [NUM_UNITS-1:0] UNITS_BUILT = 6'b10_1111;
 
   // Operand requesters, one operand queue each
   typedef enum logic [3:0] {

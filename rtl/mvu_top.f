@@ -2,6 +2,7 @@
 rtl/mvu_pkg.sv
 rtl/mvu_issue_pkg.sv
 rtl/mvu_fma_pkg.sv
+rtl/mvu_fdiv_pkg.sv
 rtl/mvu_fifo.sv
 rtl/mvu_ram_1r1w.sv
 rtl/mvu_lzc.sv
@@ -32,6 +33,11 @@ rtl/mvu_fma_core.sv
 rtl/mvu_fma_lane.sv
 rtl/mvu_fma_wb.sv
 rtl/mvu_fma.sv
+rtl/mvu_fdiv_est_table.sv
+rtl/mvu_fdiv_elem.sv
+rtl/mvu_fdiv_iter.sv
+rtl/mvu_fdiv_lane.sv
+rtl/mvu_fdiv.sv
 rtl/mvu_lsu_addr_walk.sv
 rtl/mvu_lsu_addr_send.sv
 rtl/mvu_lsu_addr.sv

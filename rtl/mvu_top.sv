@@ -248,6 +248,25 @@ module mvu_top
     .cpl_o       (cpl[WP_IMUL])
   );
 
+  mvu_fdiv u_fdiv (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .disp_valid_i(unit_disp_valid[UNIT_FDIV]),
+    .disp_ready_o(unit_disp_ready[UNIT_FDIV]),
+    .disp_i      (unit_disp),
+    .rq_valid_o  (rq_valid[RQ_FDIV]),
+    .rq_ready_i  (rq_ready[RQ_FDIV]),
+    .rq_o        (rq[RQ_FDIV]),
+    .opnd_valid_i(opnd_valid[RQ_FDIV]),
+    .opnd_ready_o(opnd_ready[RQ_FDIV]),
+    .opnd_i      (opnd[RQ_FDIV]),
+    .wr_valid_o  (wr_valid[WP_FDIV]),
+    .wr_ready_i  (wr_ready[WP_FDIV]),
+    .wr_o        (wr[WP_FDIV]),
+    .cpl_valid_o (cpl_valid[WP_FDIV]),
+    .cpl_o       (cpl[WP_FDIV])
+  );
+
   mvu_lsu_addr u_lsu_addr (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
@@ -332,8 +351,8 @@ module mvu_top
   );
 
   // Channels of units not in this build
-  localparam logic [NUM_RQ-1:0] RqAbsent = (NUM_RQ'(1) << RQ_FDIV) | (NUM_RQ'(1) << RQ_PERM);
-  localparam logic [NUM_WP-1:0] WpAbsent = (NUM_WP'(1) << WP_FDIV) | (NUM_WP'(1) << WP_PERM);
+  localparam logic [NUM_RQ-1:0] RqAbsent = (NUM_RQ'(1) << RQ_PERM);
+  localparam logic [NUM_WP-1:0] WpAbsent = (NUM_WP'(1) << WP_PERM);
 
   for (genvar rq_index = 0; rq_index < NUM_RQ; rq_index++) begin : g_rq_absent
     if (RqAbsent[rq_index]) begin : g_tie
@@ -352,7 +371,6 @@ module mvu_top
     end
   end
 
-  assign unit_disp_ready[UNIT_FDIV] = 1'b0;
   assign unit_disp_ready[UNIT_PERM] = 1'b0;
 
   assign idle_o = issue_mem_idle && seq_mem_idle && lsu_addr_idle && lsu_data_idle;
