@@ -8,8 +8,9 @@
 module mvu_vrf
   import mvu_pkg::*;
 #(
-  // Three entries sustain one beat per cycle, since rq_ready is registered
-  parameter int unsigned QUEUE_DEPTH = 3
+  // Two entries sustain one beat per cycle, because a request bids for its
+  // reads only when its queue has room after this cycle's pop
+  parameter int unsigned QUEUE_DEPTH = 2
 ) (
   input logic                   clk_i,
   // The assertions' disable condition samples the asynchronous reset
@@ -40,6 +41,37 @@ module mvu_vrf
 
   localparam int unsigned NumOpnds = 3;
   localparam logic [BANK_IDX_W-1:0] V0Bank = bank_of(GROUP_IDX_W'(0));
+
+  // Requester table. Each row gives the operands a requester reads, the
+  // widest spread of each (log2 of the width ratio) and whether it takes mask
+  // bits. Only what a row names is built, and a request outside its row fails
+  // an assertion in the collector. Operand fields are in the order c, b, a.
+  typedef struct packed {
+    logic [NumOpnds-1:0]      reads;
+    logic [NumOpnds-1:0][1:0] max_ratio;
+    logic                     mask;
+  } rq_row_t;
+
+  // verible-verilog-format: off
+  localparam rq_row_t RqTable[NUM_RQ] = '{
+    // vs1 of widening and narrowing forms, vs2 of vzext and vsext up to vf8
+    RQ_IALU: '{reads: 3'b011, max_ratio: {2'd0, 2'd3, 2'd1}, mask: 1'b1},
+    // Widening multiplies and multiply-adds, addend or accumulator in c
+    RQ_IMUL: '{reads: 3'b111, max_ratio: {2'd0, 2'd1, 2'd1}, mask: 1'b1},
+    RQ_FMA:  '{reads: 3'b111, max_ratio: {2'd0, 2'd1, 2'd1}, mask: 1'b1},
+    // Widening conversions spread vs2
+    RQ_FDIV: '{reads: 3'b011, max_ratio: {2'd0, 2'd1, 2'd0}, mask: 1'b1},
+    // Widening reductions spread vs2
+    RQ_PERM: '{reads: 3'b111, max_ratio: {2'd0, 2'd1, 2'd0}, mask: 1'b1},
+    // Index and mask reads of the pre-pass and the data phase
+    RQ_LPX:  '{reads: 3'b001, max_ratio: {2'd0, 2'd0, 2'd0}, mask: 1'b1},
+    RQ_LDX:  '{reads: 3'b001, max_ratio: {2'd0, 2'd0, 2'd0}, mask: 1'b1},
+    // Write permission of loads, mask bits only
+    RQ_LDW:  '{reads: 3'b000, max_ratio: {2'd0, 2'd0, 2'd0}, mask: 1'b1},
+    // Store data
+    RQ_STD:  '{reads: 3'b001, max_ratio: {2'd0, 2'd0, 2'd0}, mask: 1'b1}
+  };
+  // verible-verilog-format: on
 
   logic                   active_q;
 
@@ -76,8 +108,20 @@ module mvu_vrf
 
   // Requesters
   for (genvar rq = 0; rq < NUM_RQ; rq++) begin : g_rq
+    localparam logic [NumOpnds-1:0] Reads = RqTable[rq].reads;
+    localparam int unsigned NumRead = 32'(Reads[0]) + 32'(Reads[1]) + 32'(Reads[2]);
+    localparam int unsigned DataW = (NumRead > 0) ? NumRead * GROUP_W : 1;
+
+    // Only the bits of operands the row reads are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [DataW-1:0] opnd_data;
+    /* verilator lint_on UNUSEDSIGNAL */
+
     mvu_vrf_collect #(
-      .QUEUE_DEPTH(QUEUE_DEPTH)
+      .QUEUE_DEPTH(QUEUE_DEPTH),
+      .READS      (Reads),
+      .MAX_RATIO  (RqTable[rq].max_ratio),
+      .MASK       (RqTable[rq].mask)
     ) u_collect (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -93,9 +137,29 @@ module mvu_vrf
       .v0_i        (v0_q),
       .opnd_valid_o(opnd_valid_o[rq]),
       .opnd_ready_i(opnd_ready_i[rq]),
-      .opnd_o      (opnd_o[rq]),
+      .opnd_slot_o (opnd_o[rq].slot),
+      .opnd_ctx_o  (opnd_o[rq].ctx),
+      .opnd_data_o (opnd_data),
+      .opnd_mask_o (opnd_o[rq].mask),
       .rd_done_o   (rd_done_o[rq])
     );
+
+    // Operands the row does not read are zero
+    logic [GROUP_W-1:0] opnd_field[NumOpnds];
+
+    for (genvar opnd = 0; opnd < NumOpnds; opnd++) begin : g_opnd
+      if (Reads[opnd]) begin : g_read
+        localparam int unsigned Offset = (opnd > 0 ? 32'(Reads[0]) : 0) +
+            (opnd > 1 ? 32'(Reads[1]) : 0);
+        assign opnd_field[opnd] = opnd_data[Offset*GROUP_W+:GROUP_W];
+      end else begin : g_absent
+        assign opnd_field[opnd] = '0;
+      end
+    end
+
+    assign opnd_o[rq].a = opnd_field[0];
+    assign opnd_o[rq].b = opnd_field[1];
+    assign opnd_o[rq].c = opnd_field[2];
   end
 
   mvu_vrf_read_arb u_read_arb (

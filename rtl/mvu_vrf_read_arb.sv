@@ -25,6 +25,12 @@ module mvu_vrf_read_arb
   logic [     NUM_RQ-1:0] win       [NUM_BANKS];
   logic [GROUP_IDX_W-1:0] read_group[NUM_BANKS];
 
+  for (genvar rq = 0; rq < NUM_RQ; rq++) begin : g_rq
+    for (genvar opnd = 0; opnd < NumOpnds; opnd++) begin : g_opnd
+      assign opnd_bank[rq][opnd] = bank_of(group_i[rq][opnd]);
+    end
+  end
+
   // Bids per bank, first needed operand of each requester
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
@@ -41,25 +47,17 @@ module mvu_vrf_read_arb
     end
   end
 
-  for (genvar rq = 0; rq < NUM_RQ; rq++) begin : g_rq
-    for (genvar opnd = 0; opnd < NumOpnds; opnd++) begin : g_opnd
-      assign opnd_bank[rq][opnd] = bank_of(group_i[rq][opnd]);
-    end
-  end
-
-  // Age order per bank
-  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
-    mvu_vrf_age_arb #(
-      .NUM_REQ(NUM_RQ)
-    ) u_age_arb (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .slot_older_i(slot_older_i),
-      .bid_i       (bid[bank]),
-      .slot_i      (slot_i),
-      .win_o       (win[bank])
-    );
-  end
+  mvu_vrf_age_arb #(
+    .NUM_REQ(NUM_RQ),
+    .NUM_RES(NUM_BANKS)
+  ) u_age_arb (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .slot_older_i(slot_older_i),
+    .slot_i      (slot_i),
+    .bid_i       (bid),
+    .win_o       (win)
+  );
 
   // Bank addresses
   always_comb begin
@@ -73,12 +71,13 @@ module mvu_vrf_read_arb
     end
   end
 
-  // Operands served by the granted read
+  // Operands served by the granted read. The requester's own bid group is
+  // compared, which equals the read group whenever it wins.
   always_comb begin
     for (int rq = 0; rq < NUM_RQ; rq++) begin
       for (int opnd = 0; opnd < NumOpnds; opnd++) begin
         grant_o[rq][opnd] = need_i[rq][opnd] && win[opnd_bank[rq][opnd]][rq] &&
-            group_i[rq][opnd] == read_group[opnd_bank[rq][opnd]];
+            group_i[rq][opnd] == bid_group[opnd_bank[rq][opnd]][rq];
       end
     end
   end

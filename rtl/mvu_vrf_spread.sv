@@ -1,9 +1,12 @@
-// Spreading of a narrow source group over the element positions of a wider destination
+// Spreading of a narrow source group over the element positions of a wider
+// destination, up to MAX_RATIO doublings of the element width
 `include "mvu_assert.svh"
 
 module mvu_vrf_spread
   import mvu_pkg::*;
-(
+#(
+  parameter int unsigned MAX_RATIO = 3
+) (
   input  logic                clk_i,
   input  logic                rst_ni,
   input  logic                valid_i,
@@ -16,16 +19,15 @@ module mvu_vrf_spread
 );
 
   localparam int unsigned NumSew = 4;
-  localparam int unsigned NumRatio = 4;
+  localparam int unsigned NumRatio = MAX_RATIO + 1;
+  localparam logic [3:0] LegalRatios = ~(4'b1110 << MAX_RATIO);
 
   logic [GROUP_W-1:0] widened[NumSew][NumRatio];
 
-  // One candidate per source width and ratio
+  // One candidate per legal source width and ratio
   for (genvar sew = 0; sew < NumSew; sew++) begin : g_sew
-    for (genvar ratio = 0; ratio < NumRatio; ratio++) begin : g_ratio
-      if (ratio == 0) begin : g_plain
-        assign widened[sew][ratio] = group_i;
-      end else if (sew + ratio < NumSew) begin : g_widen
+    for (genvar ratio = 1; ratio < NumRatio; ratio++) begin : g_ratio
+      if (sew + ratio < NumSew) begin : g_widen
         localparam int unsigned SrcW = 8 << sew;
         localparam int unsigned DstW = SrcW << ratio;
         localparam int unsigned ChunkW = GROUP_W >> ratio;
@@ -50,8 +52,19 @@ module mvu_vrf_spread
     end
   end
 
-  assign spread_o = widened[eew_i][ratio_i];
+  always_comb begin
+    spread_o = group_i;
+    for (int sew = 0; sew < NumSew; sew++) begin
+      for (int ratio = 1; ratio < NumRatio; ratio++) begin
+        if (sew + ratio < NumSew && eew_i == vsew_e'(sew) && 32'(ratio_i) == ratio) begin
+          spread_o = widened[sew][ratio];
+        end
+      end
+    end
+  end
 
+  `MVU_ASSERT_INIT(RatioInRange, MAX_RATIO >= 1 && MAX_RATIO <= 3)
+  `MVU_ASSERT(SpreadRatioInRow, valid_i |-> LegalRatios[ratio_i], clk_i, rst_ni)
   `MVU_ASSERT(SpreadWidthLegal, valid_i && ratio_i != 2'd0 |-> 3'(eew_i) + 3'(ratio_i) <= 3'd3,
               clk_i, rst_ni)
   `MVU_ASSERT(SpreadPartInRange, valid_i |-> 4'(part_i) < (4'd1 << ratio_i), clk_i, rst_ni)

@@ -1,6 +1,7 @@
-// Write arbiter: one write per bank per cycle, the oldest slot first. Every
-// port's write is placed onto a full group with a bit mask before the pick,
-// so the banks see only masked group writes.
+// Write arbiter: one write per bank per cycle, the oldest slot first. The
+// winner of each bank is picked on the raw requests and only then placed onto
+// a full group with a bit mask, so placement is built once per bank rather
+// than once per port.
 `include "mvu_assert.svh"
 
 module mvu_vrf_write_arb
@@ -24,51 +25,41 @@ module mvu_vrf_write_arb
   localparam int unsigned HalfW = GROUP_W / 2;
   localparam int unsigned NarrowW = LANE_W / 2;
   localparam int unsigned MaskBitsW = 32;
+  localparam int unsigned WordShift = $clog2(MaskBitsW);
+  localparam int unsigned NumWords = GROUP_W / MaskBitsW;
 
-  logic [   GROUP_W-1:0] placed_data[   NUM_WP];
-  logic [   GROUP_W-1:0] placed_mask[   NUM_WP];
-  logic [BANK_IDX_W-1:0] port_bank  [   NUM_WP];
-  logic [    SLOT_W-1:0] port_slot  [   NUM_WP];
-  logic [    NUM_WP-1:0] bid        [NUM_BANKS];
-  logic [    NUM_WP-1:0] win        [NUM_BANKS];
+  logic    [BANK_IDX_W-1:0] port_bank [   NUM_WP];
+  logic    [    SLOT_W-1:0] port_slot [   NUM_WP];
+  logic    [    NUM_WP-1:0] bid       [NUM_BANKS];
+  logic    [    NUM_WP-1:0] win       [NUM_BANKS];
+  wr_req_t                  winner_req[NUM_BANKS];
 
-  // Placement onto the group
-  always_comb begin
-    for (int wp = 0; wp < NUM_WP; wp++) begin
-      logic [HalfW-1:0] half_data;
-      logic [HalfW-1:0] half_mask;
-      half_data = '0;
-      half_mask = '0;
-      for (int lane = 0; lane < NUM_LANES; lane++) begin
-        half_data[lane*NarrowW+:NarrowW] = wr_i[wp].data[lane*LANE_W+:NarrowW];
-        for (int byte_index = 0; byte_index < NarrowW / 8; byte_index++) begin
-          half_mask[lane*NarrowW+byte_index*8+:8] = {8{wr_i[wp].be[lane*LANE_BYTES+byte_index]}};
-        end
+  // Mask bits at a bit offset, which is a multiple of four like every step's
+  // first element. They are shifted by whole nibbles within a 32-bit word and
+  // then placed on that word and the next one.
+  function automatic logic [GROUP_W-1:0] place_mask_bits(input logic [MaskBitsW-1:0] bits,
+                                                         input logic [7:2] offset);
+    logic [2*MaskBitsW-1:0] shifted;
+    logic [GROUP_W-1:0] placed;
+    shifted = (2 * MaskBitsW)'(bits) << {offset[WordShift-1:2], 2'b00};
+    placed  = '0;
+    for (int word = 0; word < NumWords; word++) begin
+      if (offset[7:WordShift] == 3'(word)) begin
+        placed[word*MaskBitsW+:MaskBitsW] |= shifted[MaskBitsW-1:0];
       end
-
-      placed_data[wp] = '0;
-      placed_mask[wp] = '0;
-      unique case (wr_i[wp].kind)
-        WR_FULL: begin
-          placed_data[wp] = wr_i[wp].data;
-          for (int byte_index = 0; byte_index < GROUP_BYTES; byte_index++) begin
-            placed_mask[wp][byte_index*8+:8] = {8{wr_i[wp].be[byte_index]}};
-          end
-        end
-        WR_NARROW: begin
-          placed_data[wp] = wr_i[wp].half ? {half_data, HalfW'(0)} : {HalfW'(0), half_data};
-          placed_mask[wp] = wr_i[wp].half ? {half_mask, HalfW'(0)} : {HalfW'(0), half_mask};
-        end
-        WR_MASK: begin
-          placed_data[wp] = GROUP_W'(wr_i[wp].data[MaskBitsW-1:0]) << wr_i[wp].bit_offset;
-          placed_mask[wp] = GROUP_W'(wr_i[wp].be[MaskBitsW-1:0]) << wr_i[wp].bit_offset;
-        end
-        default: ;
-      endcase
+      if (word > 0 && offset[7:WordShift] == 3'(word - 1)) begin
+        placed[word*MaskBitsW+:MaskBitsW] |= shifted[2*MaskBitsW-1:MaskBitsW];
+      end
     end
-  end
+    return placed;
+  endfunction
 
   // Bids per bank
+  for (genvar wp = 0; wp < NUM_WP; wp++) begin : g_port
+    assign port_bank[wp] = bank_of(wr_i[wp].group);
+    assign port_slot[wp] = wr_i[wp].slot;
+  end
+
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       for (int wp = 0; wp < NUM_WP; wp++) begin
@@ -77,38 +68,68 @@ module mvu_vrf_write_arb
     end
   end
 
-  for (genvar wp = 0; wp < NUM_WP; wp++) begin : g_port
-    assign port_bank[wp] = bank_of(wr_i[wp].group);
-    assign port_slot[wp] = wr_i[wp].slot;
-  end
+  mvu_vrf_age_arb #(
+    .NUM_REQ(NUM_WP),
+    .NUM_RES(NUM_BANKS)
+  ) u_age_arb (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .slot_older_i(slot_older_i),
+    .slot_i      (port_slot),
+    .bid_i       (bid),
+    .win_o       (win)
+  );
 
-  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
-    mvu_vrf_age_arb #(
-      .NUM_REQ(NUM_WP)
-    ) u_age_arb (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .slot_older_i(slot_older_i),
-      .bid_i       (bid[bank]),
-      .slot_i      (port_slot),
-      .win_o       (win[bank])
-    );
-  end
-
-  // Bank write of the winner
+  // Winner of each bank
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      bank_wr_en_o[bank] = win[bank] != '0;
-      bank_wr_group_o[bank] = '0;
-      bank_wr_data_o[bank] = '0;
-      bank_wr_mask_o[bank] = '0;
+      winner_req[bank] = '0;
       for (int wp = 0; wp < NUM_WP; wp++) begin
-        if (win[bank][wp]) begin
-          bank_wr_group_o[bank] |= wr_i[wp].group;
-          bank_wr_data_o[bank] |= placed_data[wp];
-          bank_wr_mask_o[bank] |= placed_mask[wp];
+        winner_req[bank] |= win[bank][wp] ? wr_i[wp] : '0;
+      end
+      bank_wr_en_o[bank] = win[bank] != '0;
+      bank_wr_group_o[bank] = winner_req[bank].group;
+    end
+  end
+
+  // Placement onto the group
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      // Slot, group, last and the low offset bits of the winner are not placed
+      /* verilator lint_off UNUSEDSIGNAL */
+      wr_req_t req;
+      /* verilator lint_on UNUSEDSIGNAL */
+      logic [HalfW-1:0] half_data;
+      logic [HalfW-1:0] half_mask;
+      req = winner_req[bank];
+      half_data = '0;
+      half_mask = '0;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        half_data[lane*NarrowW+:NarrowW] = req.data[lane*LANE_W+:NarrowW];
+        for (int byte_index = 0; byte_index < NarrowW / 8; byte_index++) begin
+          half_mask[lane*NarrowW+byte_index*8+:8] = {8{req.be[lane*LANE_BYTES+byte_index]}};
         end
       end
+
+      bank_wr_data_o[bank] = '0;
+      bank_wr_mask_o[bank] = '0;
+      unique case (req.kind)
+        WR_FULL: begin
+          bank_wr_data_o[bank] = req.data;
+          for (int byte_index = 0; byte_index < GROUP_BYTES; byte_index++) begin
+            bank_wr_mask_o[bank][byte_index*8+:8] = {8{req.be[byte_index]}};
+          end
+        end
+        WR_NARROW: begin
+          bank_wr_data_o[bank] = req.half ? {half_data, HalfW'(0)} : {HalfW'(0), half_data};
+          bank_wr_mask_o[bank] = req.half ? {half_mask, HalfW'(0)} : {HalfW'(0), half_mask};
+        end
+        WR_MASK: begin
+          bank_wr_data_o[bank] = place_mask_bits(req.data[MaskBitsW-1:0], req.bit_offset[7:2]);
+          bank_wr_mask_o[bank] = place_mask_bits(req.be[MaskBitsW-1:0], req.bit_offset[7:2]);
+        end
+        default: ;
+      endcase
     end
   end
 
@@ -143,6 +164,9 @@ module mvu_vrf_write_arb
 
     `MVU_ASSERT(ReadyOnlyValid, wr_ready_o[wp] |-> wr_valid_i[wp], clk_i, rst_ni)
     `MVU_ASSERT(KindKnown, wr_valid_i[wp] |-> wr_i[wp].kind inside {WR_FULL, WR_NARROW, WR_MASK},
+                clk_i, rst_ni)
+    `MVU_ASSERT(MaskOffsetAligned,
+                wr_valid_i[wp] && wr_i[wp].kind == WR_MASK |-> wr_i[wp].bit_offset[1:0] == 2'b00,
                 clk_i, rst_ni)
     `MVU_ASSERT(MaskBitsInGroup,
                 wr_valid_i[wp] && wr_i[wp].kind == WR_MASK |->

@@ -20,14 +20,19 @@ export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE    :=
 export SYNTH_MEMORY_MAX_BITS ?= 4096
 
-# SRAM macros for arrays over 4,096 bits
-export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_64x256.lef
-export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib
+# SRAM and register-file macros. MVU_RAM_MACRO builds the RAM wrapper from
+# fakeregfile_128x64 macros. Only synthesis defines it, so simulation, lint
+# and elab keep the flop body.
+export VERILOG_DEFINES = -D MVU_RAM_MACRO
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_64x256.lef \
+                         $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
 # Corners
-# The fakeram Liberty has one corner only, so it is read at both.
+# The macro Liberty files have one corner only, so they are read at both.
 export CORNER       = WC
 export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
@@ -40,9 +45,7 @@ export CORE_MARGIN       = 2
 
 # Full-size netlist
 # The top is synthesized with its units kept as modules, so cell counts and
-# paths can be given per unit. The load reorder buffer (64 x 256) has no macro
-# body in the RAM wrapper yet, so it is kept in flops here.
+# paths can be given per unit.
 ifeq ($(DESIGN_NAME),mvu_top)
-export SYNTH_HIERARCHICAL    = 1
-export SYNTH_MEMORY_MAX_BITS = 16384
+export SYNTH_HIERARCHICAL = 1
 endif

@@ -23,10 +23,25 @@ proc say { {text ""} } {
 # Flattened submodules keep their path with dots, kept ones with slashes
 proc unit_of_instance { name } {
   set path [split $name /.]
-  if { $::env(SYNTH_HIERARCHICAL) && [llength $path] > 1 } {
+  if { $::env(DESIGN_NAME) == "mvu_top" && $::env(SYNTH_HIERARCHICAL) && [llength $path] > 1 } {
     return [lindex $path 0]
   }
   return $::env(DESIGN_NAME)
+}
+
+# Part of a unit an instance belongs to: the kept submodule below the
+# unit, or the unit's own logic
+proc part_of_instance { name } {
+  set path [split $name /]
+  if { $::env(DESIGN_NAME) == "mvu_top" } {
+    set path [lrange $path 1 end]
+  }
+  if { [llength $path] < 2 } {
+    return "(own logic)"
+  }
+  set part [lindex $path 0]
+  regsub -all {\\?\[[0-9]+\\?\]} $part {[*]} part
+  return $part
 }
 
 proc unit_of { pin } {
@@ -58,6 +73,7 @@ say
 set block [ord::get_db_block]
 set micron [$block getDbUnitsPerMicron]
 set cells [dict create]
+set part_cells [dict create]
 set area [dict create]
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
@@ -67,6 +83,7 @@ foreach inst [$block getInsts] {
   set unit [unit_of_instance [$inst getName]]
   set size [expr { double([$master getWidth]) * [$master getHeight] / $micron / $micron }]
   dict incr cells $unit
+  dict incr part_cells [list $unit [part_of_instance [$inst getName]]]
   if { ![dict exists $area $unit] } {
     dict set area $unit 0.0
   }
@@ -82,6 +99,22 @@ foreach unit [lsort [dict keys $cells]] {
   set total_area [expr { $total_area + [dict get $area $unit] }]
 }
 say [format "%-14s %8d %11.1f" total $total_cells $total_area]
+say
+
+# What dominates each unit: its eight largest parts
+say "Largest parts of each unit (cells)"
+say
+foreach unit [lsort [dict keys $cells]] {
+  set parts {}
+  dict for {key count} $part_cells {
+    if { [lindex $key 0] == $unit } {
+      lappend parts [list [lindex $key 1] $count]
+    }
+  }
+  foreach entry [lrange [lsort -integer -decreasing -index 1 $parts] 0 7] {
+    say [format "%-14s %8d  %s" $unit [lindex $entry 1] [lindex $entry 0]]
+  }
+}
 say
 
 # Setup at the slow corner, worst path to every endpoint

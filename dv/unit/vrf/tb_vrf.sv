@@ -7,6 +7,24 @@ module tb_vrf;
   localparam int GroupBits = 256;
   localparam int WatchdogCycles = 400_000;
 
+  // Requester rows: operands read (bit 0 is a), widest spread of a, b and c,
+  // and mask bits. A request never goes beyond its row.
+  localparam bit [NumOpnds-1:0] RowReads[NUM_RQ] = '{
+      3'b011, 3'b111, 3'b111, 3'b011, 3'b111, 3'b001, 3'b001, 3'b000, 3'b001
+  };
+  localparam int RowRatio[NUM_RQ][NumOpnds] = '{
+      '{1, 3, 0},
+      '{1, 1, 0},
+      '{1, 1, 0},
+      '{0, 1, 0},
+      '{0, 1, 0},
+      '{0, 0, 0},
+      '{0, 0, 0},
+      '{0, 0, 0},
+      '{0, 0, 0}
+  };
+  localparam bit RowMask[NUM_RQ] = '{default: 1'b1};
+
   localparam int LockNone = 0;
   localparam int LockRdDone = 1;
   localparam int LockBeat = 2;
@@ -241,12 +259,13 @@ module tb_vrf;
     return out;
   endfunction
 
+  // The window runs from the base to the end of its 32-element block
   function automatic logic [MASK_STEP_W-1:0] tb_mask(int base);
     logic [MASK_STEP_W-1:0] bits;
     for (int k = 0; k < MASK_STEP_W; k++) begin
       int index;
       index = base + k;
-      if (index < 2 * GroupBits) bits[k] = model[index/GroupBits][index%GroupBits];
+      if (index / MASK_STEP_W == base / MASK_STEP_W) bits[k] = model[index/GroupBits][index%GroupBits];
       else bits[k] = 1'b0;
     end
     return bits;
@@ -357,7 +376,7 @@ module tb_vrf;
     return data;
   endfunction
 
-  function automatic opnd_sel_t random_sel(int group, bit allow_spread);
+  function automatic opnd_sel_t random_sel(int group, int row_ratio);
     opnd_sel_t sel;
     int ratio_max;
     sel = '0;
@@ -367,7 +386,8 @@ module tb_vrf;
     sel.last = chance(50);
     sel.eew = vsew_e'(rnd(4));
     ratio_max = 3 - int'(sel.eew);
-    if (allow_spread && ratio_max > 0 && chance(p_spread)) begin
+    if (ratio_max > row_ratio) ratio_max = row_ratio;
+    if (ratio_max > 0 && chance(p_spread)) begin
       sel.ratio = 2'(1 + rnd(ratio_max));
       sel.part  = 3'(rnd(1 << sel.ratio));
     end
@@ -375,9 +395,19 @@ module tb_vrf;
     return sel;
   endfunction
 
+  // Mask windows start on a multiple of four elements
   function automatic int random_mask_base();
     if (chance(50)) return 32 * rnd(16);
-    return rnd(2 * GroupBits);
+    return 4 * rnd(2 * GroupBits / 4);
+  endfunction
+
+  // Requesters whose row reads all the operands in want (bit 0 is a)
+  function automatic int pick_requester(bit [NumOpnds-1:0] want);
+    int fits[$];
+    for (int r = 0; r < NUM_RQ; r++) begin
+      if ((RowReads[r] & want) == want) fits.push_back(r);
+    end
+    return fits[rnd(fits.size())];
   endfunction
 
   // Random request of requester r on its current instruction
@@ -389,7 +419,7 @@ module tb_vrf;
     if (!chance(p_dst_only)) begin
       for (int k = 0; k < NumOpnds; k++) begin
         opnd_sel_t sel;
-        if (!chance(p_op)) continue;
+        if (!RowReads[r][k] || !chance(p_op)) continue;
         if (run_active[r][k] && chance(p_reuse)) begin
           // Next beat of a spread source, from the reuse register
           sel = run_sel[r][k];
@@ -402,7 +432,7 @@ module tb_vrf;
           int g;
           g = pick_read_group();
           if (g < 0) continue;
-          sel = random_sel(g, 1);
+          sel = random_sel(g, RowRatio[r][k]);
           if (sel.ratio != 0) begin
             sel.part = '0;
             run_active[r][k] = 1;
@@ -413,7 +443,7 @@ module tb_vrf;
         end
         set_sel(rec.req, k, sel);
       end
-      if (chance(p_mask)) begin
+      if (RowMask[r] && chance(p_mask)) begin
         int base;
         int first;
         int second;
@@ -441,7 +471,8 @@ module tb_vrf;
     w.data = random_group_data();
     w.last = chance(50);
     w.half = chance(50);
-    w.bit_offset = 8'(rnd(GroupBits));
+    // Mask bits start on a multiple of four, as every step does
+    w.bit_offset = 8'(4 * rnd(GroupBits / 4));
     for (int i = 0; i < GROUP_BYTES / 4; i++) w.be[4*i+:4] = 4'($urandom());
     kind_pick = rnd(100);
     if (kind_pick < p_narrow) begin
@@ -980,15 +1011,17 @@ module tb_vrf;
     start = n_beats;
     for (int g = 0; g < NUM_GROUPS; g++) begin
       beat_rec rec;
+      int r;
+      r = pick_requester(3'b011);
       rec = new();
       rec.req.slot = SLOT_W'(rnd(NUM_SLOTS));
       rec.req.ctx = CTX_W'(g);
       rec.req.a = random_sel(g, 0);
-      rec.req.b = random_sel(g, 1);
+      rec.req.b = random_sel(g, RowRatio[r][1]);
       rec.req.mask_valid = 1'b1;
-      rec.req.mask_base = ELEM_IDX_W'(8 * g + rnd(8));
+      rec.req.mask_base = ELEM_IDX_W'(8 * g + 4 * rnd(2));
       rec.req.mask_last = 1'b1;
-      directed_q[g%NUM_RQ].push_back(rec);
+      directed_q[r].push_back(rec);
     end
     wait_idle(5000);
     if (n_beats - start != NUM_GROUPS) fail("final read-back lost beats");
@@ -1134,7 +1167,7 @@ module tb_vrf;
     recs[0].req.a = read_sel(g0);
     recs[0].req.b = read_sel(g1);
     recs[0].req.c = read_sel(g2);
-    rqs.push_back(rnd(NUM_RQ));
+    rqs.push_back(pick_requester(3'b111));
     offsets.push_back(0);
     hand.push_back(4);
     run_batch(recs, rqs, offsets, hand);
@@ -1148,7 +1181,7 @@ module tb_vrf;
     recs[0].req.a = read_sel(g0);
     recs[0].req.b = read_sel(g0);
     recs[0].req.c = read_sel(group_in_bank((bank + 1) % NUM_BANKS, -1));
-    rqs.push_back(rnd(NUM_RQ));
+    rqs.push_back(pick_requester(3'b111));
     offsets.push_back(0);
     hand.push_back(2);
     run_batch(recs, rqs, offsets, hand);
@@ -1189,7 +1222,7 @@ module tb_vrf;
     recs[0].req.a = read_sel(g0);
     recs.push_back(slot_request(4));
     recs[1].req.a = read_sel(g1);
-    rqs = {7, 2};
+    rqs = {8, 2};
     offsets = {0, 0};
     hand = {3, 2};
     run_batch(recs, rqs, offsets, hand);
@@ -1204,7 +1237,7 @@ module tb_vrf;
     recs[0].req.c = read_sel(g2);
     recs.push_back(slot_request(0));
     recs[1].req.a = read_sel(group_in_bank(bank, -1));
-    rqs = {3, 4};
+    rqs = {4, 3};
     offsets = {0, 1};
     hand = {5, 3};
     run_batch(recs, rqs, offsets, hand);
@@ -1231,13 +1264,13 @@ module tb_vrf;
         beat_rec rec;
         rec = slot_request(rnd(NUM_SLOTS));
         for (int k = 0; k < NumOpnds; k++) begin
-          if (chance(p_op)) begin
+          if (RowReads[order[i]][k] && chance(p_op)) begin
             int g;
             g = group_in_bank((first_bank + rnd(banks)) % NUM_BANKS, -1);
             set_sel(rec.req, k, random_sel(g, 0));
           end
         end
-        if (chance(p_mask)) begin
+        if (RowMask[order[i]] && chance(p_mask)) begin
           rec.req.mask_valid = 1'b1;
           rec.req.mask_base  = ELEM_IDX_W'(random_mask_base());
         end
@@ -1258,14 +1291,14 @@ module tb_vrf;
       int g;
       int r;
       g = (n % 4 == 0) ? rnd(2) : rnd(NUM_GROUPS);
-      r = rnd(NUM_RQ);
+      r = pick_requester(3'b001);
       rec = new();
       rec.req = random_write(g);
       follow = slot_request(rnd(NUM_SLOTS));
-      follow.req.a = random_sel(g, 1);
-      if (g < 2 || chance(30)) begin
+      follow.req.a = random_sel(g, RowRatio[r][0]);
+      if (RowMask[r] && (g < 2 || chance(30))) begin
         follow.req.mask_valid = 1'b1;
-        follow.req.mask_base  = ELEM_IDX_W'(g * GroupBits + rnd(GroupBits - MASK_STEP_W + 1));
+        follow.req.mask_base = ELEM_IDX_W'(g * GroupBits + 4 * rnd((GroupBits - MASK_STEP_W) / 4 + 1));
         follow.req.mask_last  = chance(50);
       end
       rec.follow = follow;
@@ -1275,6 +1308,95 @@ module tb_vrf;
       wait_idle(200);
       if (n_beats - start != 1) fail("read after write lost");
     end
+  endtask
+
+  // One request per cycle on every requester, reads on distinct banks. Each
+  // request must be accepted in the cycle it is presented and deliver its beat
+  // two cycles later, which a queue too shallow for a registered rq_ready
+  // cannot do.
+  function automatic beat_rec stream_request(int r, ref bit [NUM_BANKS-1:0] taken, input bit sparse);
+    beat_rec rec;
+    rec = slot_request(rnd(NUM_SLOTS));
+    for (int k = 0; k < NumOpnds; k++) begin
+      int free[$];
+      opnd_sel_t sel;
+      if (!RowReads[r][k] || (sparse && chance(50))) continue;
+      if (run_active[r][k] && chance(p_reuse)) begin
+        sel = run_sel[r][k];
+        sel.read = 1'b0;
+        sel.part = sel.part + 1'b1;
+        sel.last = chance(50);
+        run_sel[r][k] = sel;
+        if (4'(sel.part) + 4'd1 == (4'd1 << sel.ratio)) run_active[r][k] = 0;
+        set_sel(rec.req, k, sel);
+        continue;
+      end
+      for (int bank = 0; bank < NUM_BANKS; bank++) if (!taken[bank]) free.push_back(bank);
+      if (free.size() == 0) continue;
+      free.shuffle();
+      taken[free[0]] = 1'b1;
+      sel = random_sel(group_in_bank(free[0], -1), RowRatio[r][k]);
+      run_active[r][k] = sel.ratio != 0;
+      if (sel.ratio != 0) begin
+        sel.part = '0;
+        run_sel[r][k] = sel;
+      end
+      set_sel(rec.req, k, sel);
+    end
+    if (RowMask[r] && chance(50)) begin
+      rec.req.mask_valid = 1'b1;
+      rec.req.mask_base  = ELEM_IDX_W'(random_mask_base());
+      rec.req.mask_last  = chance(20);
+    end
+    return rec;
+  endfunction
+
+  task automatic test_stream(int length);
+    int start;
+    int base;
+
+    // Each requester alone
+    for (int r = 0; r < NUM_RQ; r++) begin
+      start = n_beats;
+      base  = cyc + 3;
+      for (int k = 0; k < NumOpnds; k++) begin
+        run_active[r][k] = 0;
+        last_valid[r][k] = 0;
+      end
+      for (int i = 0; i < length; i++) begin
+        beat_rec rec;
+        bit [NUM_BANKS-1:0] taken;
+        taken = '0;
+        rec = stream_request(r, taken, 0);
+        rec.present_cycle = base + i;
+        rec.expect_accept = base + i;
+        rec.expect_beat = base + i + 2;
+        directed_q[r].push_back(rec);
+      end
+      wait_idle(length + 100);
+      if (n_beats - start != length) fail($sformatf("requester %0d lost beats in the stream", r));
+    end
+
+    // All requesters together, at most one read per bank per cycle
+    start = n_beats;
+    base  = cyc + 3;
+    for (int i = 0; i < length; i++) begin
+      bit [NUM_BANKS-1:0] taken;
+      int order[$];
+      taken = '0;
+      for (int r = 0; r < NUM_RQ; r++) order.push_back(r);
+      order.shuffle();
+      foreach (order[j]) begin
+        beat_rec rec;
+        rec = stream_request(order[j], taken, 1);
+        rec.present_cycle = base + i;
+        rec.expect_accept = base + i;
+        rec.expect_beat = base + i + 2;
+        directed_q[order[j]].push_back(rec);
+      end
+    end
+    wait_idle(length + 100);
+    if (n_beats - start != NUM_RQ * length) fail("the joint stream lost beats");
   endtask
 
   task automatic run_random(int cycles);
@@ -1348,6 +1470,11 @@ module tb_vrf;
       "latency": begin
         p_ready = 100;
         test_latency();
+      end
+      "stream": begin
+        p_ready = 100;
+        p_spread = 50;
+        test_stream(64);
       end
       default: fail({"unknown test ", test});
     endcase

@@ -1,0 +1,3 @@
++incdir+rtl
+rtl/mvu_ram_1r1w.sv
+dv/unit/vrf/ram/tb_ram.sv
