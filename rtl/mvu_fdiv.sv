@@ -613,8 +613,10 @@ module mvu_fdiv
   logic    [         4:0] cpl_fflags_q;
   cpl_t                   cpl_q;
 
-  // A step with no active element is not written but still passes, so
-  // completion follows the last step in order
+  // A step with no active element still passes, so completion follows the
+  // last step in order. It is written only when it carries its group's last
+  // mark, as a write with every enable off, because the scoreboard marks a
+  // group written only on a write with last set.
   assign w_drain = w_valid_q && (!w_write_q || wr_ready_i);
   assign w_free = !w_valid_q || w_drain;
   assign write_completes = w_drain && w_final_q;
@@ -628,7 +630,7 @@ module mvu_fdiv
     end else begin
       if (w_free) begin
         w_valid_q <= s3_valid_q;
-        w_write_q <= s3_valid_q && (exec_wr.be != '0);
+        w_write_q <= s3_valid_q && (exec_wr.be != '0 || exec_wr.last);
         w_final_q <= s3_valid_q && s3_q.final_step;
       end
       if (w_drain) begin
@@ -734,7 +736,7 @@ module mvu_fdiv
   `MVU_ASSERT(CplSlotBusy, cpl_valid_o |-> busy_q[cpl_o.slot], clk_i, rst_ni)
   `MVU_ASSERT(OrderWithinBusy, 32'(order_count) <= $countones(busy_q), clk_i, rst_ni)
   `MVU_ASSERT(OrderNeverFull, disp_valid_i |-> disp_ready_o, clk_i, rst_ni)
-  `MVU_ASSERT(WriteHasEnables, wr_valid_o |-> wr_o.be != '0, clk_i, rst_ni)
+  `MVU_ASSERT(WriteHasEnables, wr_valid_o |-> wr_o.be != '0 || wr_o.last, clk_i, rst_ni)
   `MVU_ASSERT(StepInRange, order_valid && !head.empty |-> step <= head.final_step, clk_i, rst_ni)
   `MVU_ASSERT(IterOnlyWhenDiv, iter_started_q |-> s0_valid_q && s0_is_div, clk_i, rst_ni)
 

@@ -570,8 +570,10 @@ module mvu_ialu
   logic [SLOT_W-1:0] cpl_slot_q;
   logic    cpl_vxsat_q;
 
-  // A step with no active element is not written but still passes through
-  // here, so completion always follows the last step in order.
+  // A step with no active element still passes through here, so completion
+  // always follows the last step in order. It is written only when it carries
+  // its group's last mark, as a write with every enable off, because the
+  // scoreboard marks a group written only on a write with last set.
   assign w_drain = w_valid_q && (!w_write_q || wr_ready_i);
   assign w_free = !w_valid_q || w_drain;
   assign write_completes = w_drain && w_final_q;
@@ -585,7 +587,7 @@ module mvu_ialu
       w_final_q <= 1'b0;
     end else if (w_free) begin
       w_valid_q <= w_load;
-      w_write_q <= w_load && (exec_wr.be != '0);
+      w_write_q <= w_load && (exec_wr.be != '0 || exec_wr.last);
       w_final_q <= w_load && w_final;
     end
   end
@@ -690,7 +692,7 @@ module mvu_ialu
   `MVU_ASSERT(CplSlotBusy, cpl_valid_o |-> busy_q[cpl_o.slot], clk_i, rst_ni)
   `MVU_ASSERT(OrderWithinBusy, 32'(order_count) <= $countones(busy_q), clk_i, rst_ni)
   `MVU_ASSERT(OrderNeverFull, disp_valid_i |-> disp_ready_o, clk_i, rst_ni)
-  `MVU_ASSERT(WriteHasEnables, wr_valid_o |-> wr_o.be != '0, clk_i, rst_ni)
+  `MVU_ASSERT(WriteHasEnables, wr_valid_o |-> wr_o.be != '0 || wr_o.last, clk_i, rst_ni)
   `MVU_ASSERT(StepInRange, order_valid && !head.empty |-> step <= head.final_step, clk_i, rst_ni)
 
 endmodule

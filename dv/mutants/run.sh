@@ -7,8 +7,15 @@ work=${BUILD:-build}/mutants
 mkdir -p "$work"
 
 run_mutant() {
-  local id=$1 file=$2 line=$3 old=$4 new=$5 bench=$6 test=$7 seed=$8 work=$9
+  local id=$1 file=$2 line=$3 old=$4 new=$5 bench=$6 test=$7 seed=$8 work=$9 extra=${10}
   local dir=$work/$id name=${bench##*/}
+  # An input the test needs but make test has not made is no kill
+  local arg
+  for arg in ${extra//@BUILD@/$build_abs}; do
+    case $arg in
+      +*=/*) [ -e "${arg#*=}" ] || { echo "$id NOTRUN (missing ${arg#*=})"; return; } ;;
+    esac
+  done
   rm -rf "$dir"; mkdir -p "$dir"; cp -r rtl dv "$dir"/
   # A line that moved keeps its mutant; the nearest line with the same text is taken
   local current; current=$(sed -n "${line}p" "$dir/$file" | sed 's/^\s*//')
@@ -30,8 +37,10 @@ PY
      --x-assign unique --x-initial unique \
      -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" -f "dv/$bench/$name.f" --top-module "tb_$name" -Mdir obj -o tb > build.log 2>&1) \
     || { echo "$id NOBUILD"; return; }
+  # Plusargs of the test line; @BUILD@ is this run's build folder, which holds
+  # the vectors that make test generated
   (cd "$dir" && timeout 300 obj/tb +test="$test" +seed="$seed" +verilator+seed+"$seed" \
-     +verilator+rand+reset+2 > run.log 2>&1)
+     +verilator+rand+reset+2 ${extra//@BUILD@/$build_abs} > run.log 2>&1)
   local rc=$?
   if [ $rc -eq 124 ]; then echo "$id TIMEOUT"; return; fi
   if [ $rc -eq 0 ] && grep -q '^TEST PASSED' "$dir/run.log" && ! grep -q -E '%Error|TEST FAILED' "$dir/run.log"; then
@@ -42,14 +51,16 @@ PY
   rm -rf "$dir/obj"
 }
 export -f run_mutant
+build_abs=$(realpath "${BUILD:-build}")
+export build_abs
 
 rows=$(grep -v '^#' "$table" | awk -F'\t' -v units="$units" '
   { split(units, u, " "); for (i in u) if ($2 ~ ("rtl/mvu_" u[i])) { print; break } }')
 [ -n "$rows" ] || { echo "no mutants for the units in CI"; exit 1; }
 results=$(printf '%s\n' "$rows" | while IFS=$'\t' read -r id file line kind old new test; do
-  read -r bench tname seed <<< "$test"
-  printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$bench" "$tname" "$seed" "$work"
-done | xargs -0 -n 9 -P "${JOBS:-$(nproc)}" bash -c 'run_mutant "$@"' _)
+  read -r bench tname seed extra <<< "$test"
+  printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$bench" "$tname" "$seed" "$work" "$extra"
+done | xargs -0 -n 10 -P "${JOBS:-$(nproc)}" bash -c 'run_mutant "$@"' _)
 printf '%s\n' "$results" | sort
 waived=$(grep -v '^#' dv/mutants/waivers 2>/dev/null | awk '{print $1}' | tr '\n' ' ')
 proved=$(grep -v '^#' dv/mutants/equivalent 2>/dev/null | awk '{print $1}' | tr '\n' ' ')

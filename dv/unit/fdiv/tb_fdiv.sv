@@ -116,6 +116,9 @@ module tb_fdiv;
   logic    [GROUP_W-1:0] exp_d            [NUM_SLOTS] [NUM_GROUPS];
   insn_t                 slot_insn        [NUM_SLOTS];
   bit                    slot_busy        [NUM_SLOTS];
+  // Groups each slot has written, and whether their last write came
+  bit                    group_last       [NUM_SLOTS][int];
+  bit                    check_last;
   int                    slot_step        [NUM_SLOTS];
 
   // Register file side
@@ -713,6 +716,11 @@ module tb_fdiv;
           end
           default: note_failure("unknown write kind");
         endcase
+        if (check_last && group_last[wr.slot].exists(int'(wr.group)) &&
+            group_last[wr.slot][int'(wr.group)]) begin
+          note_failure($sformatf("write to group %0d after its last write", wr.group));
+        end
+        group_last[wr.slot][int'(wr.group)] = wr.last;
         if (!in.mask_dst && wr.kind == WR_MASK) note_failure("mask write from a vector op");
         if (in.narrow != (wr.kind == WR_NARROW)) note_failure("write kind does not match the op");
       end
@@ -731,6 +739,12 @@ module tb_fdiv;
             note_failure("completion before every step left the write stage");
           end
           check_insn(int'(cpl.slot), cpl.fflags);
+          foreach (group_last[cpl.slot][group]) begin
+            if (check_last && !group_last[cpl.slot][group]) begin
+              note_failure($sformatf("group %0d written without a last write", group));
+            end
+          end
+          group_last[cpl.slot].delete();
           slot_busy[cpl.slot] = 1'b0;
           completed++;
           inflight--;
@@ -758,8 +772,11 @@ module tb_fdiv;
     max_inflight = 1 + $urandom_range(NUM_SLOTS - 1, 0);
     vf_pct = 20;
     mask_pct = 40;
+    check_last = 1'b0;
     unique case (test_name)
       "vectors": ;
+      // Every group a slot writes ends with exactly one write marked last
+      "write_last": check_last = 1'b1;
       "stall": begin
         rq_pct = 25;
         opnd_pct = 25;

@@ -64,6 +64,7 @@ module tb_ialu;
   int                             fixed_pct;
   int                             widen_index;
   bit                             trace;
+  bit                             check_last;
 
   // Register state in program order (model) and as the DUT wrote it (tb_vrf)
   ialu_ref_model                  model;
@@ -79,6 +80,7 @@ module tb_ialu;
   bit            [NUM_GROUPS-1:0] slot_dst       [NUM_SLOTS];
   bit            [NUM_GROUPS-1:0] slot_rd_pend   [NUM_SLOTS];
   bit            [NUM_GROUPS-1:0] slot_written   [NUM_SLOTS];
+  bit            [NUM_GROUPS-1:0] slot_touched   [NUM_SLOTS];
   insn_t                          slot_insn      [NUM_SLOTS];
   bit                             slot_vxsat     [NUM_SLOTS];
 
@@ -499,6 +501,9 @@ module tb_ialu;
       end
       default: fail("unknown write kind");
     endcase
+    if (check_last && slot_written[s][w.group])
+      fail($sformatf("slot %0d wrote group %0d after its last write", s, w.group));
+    slot_touched[s][w.group] = 1'b1;
     if (w.last) slot_written[s][w.group] = 1'b1;
   endfunction
 
@@ -512,6 +517,15 @@ module tb_ialu;
            s,
            c.vxsat,
            slot_vxsat[s],
+           describe(
+               slot_insn[s]
+           )
+           ));
+    if (check_last && (slot_touched[s] & ~slot_written[s]) != '0)
+      fail($sformatf(
+           "slot %0d completed with groups %h written without a last write: %s",
+           s,
+           slot_touched[s] & ~slot_written[s],
            describe(
                slot_insn[s]
            )
@@ -549,6 +563,7 @@ module tb_ialu;
     slot_dst[s] = disp.uop.wr_groups;
     slot_rd_pend[s] = disp.uop.rd_groups;
     slot_written[s] = '0;
+    slot_touched[s] = '0;
     slot_insn[s] = pending_insn;
     if (dispatched == 0) first_dispatch_cycle = cycle;
     dispatched++;
@@ -655,8 +670,14 @@ module tb_ialu;
     widen_scalar = 1'b0;
     widen_index = 0;
     fixed_pct = 0;
+    check_last = 1'b0;
     unique case (test_name)
       "random": ;
+      // Every group a slot writes ends with exactly one write marked last
+      "write_last": begin
+        fixed_pct  = 30;
+        check_last = 1'b1;
+      end
       "fixed":  fixed_pct = 70;
       "fixed_stall": begin
         fixed_pct = 70;

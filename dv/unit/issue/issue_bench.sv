@@ -644,16 +644,24 @@ module issue_bench
     resp_t r;
     set_vtype(64'h10, 64'd8);
     run_and_check(VaddVv, '0, '0, 1'b0, r);
-    run_and_check(VfaddVv, '0, '0, 1'b1, r);
-    if (r.cause != CAUSE_ILLEGAL_INSN || r.tval != XLEN'(VfaddVv)) fail("unbuilt trap fields");
-    pulse_kill();
-    wait_kill_done();
-    run_and_check(VmulVv, '0, '0, 1'b1, r);
-    pulse_kill();
-    wait_kill_done();
-    run_and_check(VredsumVs, '0, '0, 1'b1, r);
-    pulse_kill();
-    wait_kill_done();
+    // Each instruction traps exactly when its unit is left out of the build
+    run_and_check(VfaddVv, '0, '0, !UNITS_BUILT[UNIT_FMA], r);
+    if (r.trap) begin
+      if (r.cause != CAUSE_ILLEGAL_INSN || r.tval != XLEN'(VfaddVv)) fail("unbuilt trap fields");
+      pulse_kill();
+      wait_kill_done();
+    end
+    run_and_check(VmulVv, '0, '0, !UNITS_BUILT[UNIT_IMUL], r);
+    if (r.trap) begin
+      pulse_kill();
+      wait_kill_done();
+    end
+    run_and_check(VredsumVs, '0, '0, !UNITS_BUILT[UNIT_PERM], r);
+    if (r.trap) begin
+      if (r.cause != CAUSE_ILLEGAL_INSN || r.tval != XLEN'(VredsumVs)) fail("unbuilt trap fields");
+      pulse_kill();
+      wait_kill_done();
+    end
     run_and_check(VfmergeVfm, 64'hffffffff_3f800000, '0, 1'b0, r);
     run_and_check(Vle32, 64'h1000, '0, 1'b0, r);
   endtask
