@@ -325,8 +325,10 @@ and ``RQ_LDW`` (load write permission) and ``RQ_STD`` (store data) for
    * - ``a``, ``b``, ``c``
      - three operand selectors (``opnd_sel_t``)
    * - ``mask_valid``, ``mask_base``
-     - deliver v0 bits ``mask_base`` to ``mask_base + 31`` (bit k is
-       element ``mask_base + k``)
+     - deliver the v0 bits from ``mask_base`` to the end of its
+       32-element block, bit k for element ``mask_base + k``, with zeros
+       past the block. ``mask_base`` is a multiple of 4, because a step of
+       E elements starts on a multiple of E.
    * - ``mask_last``
      - last use of the v0 group holding ``mask_base``
    * - ``dst_valid``, ``dst_group``
@@ -343,6 +345,7 @@ and ``RQ_LDW`` (load write permission) and ``RQ_STD`` (store data) for
    * - ``read``
      - 1 reads ``group`` from the banks. 0 reuses the group this operand of
        this requester read last, to spread one group over several beats.
+       Reuse is allowed only on an operand that the requester may spread.
    * - ``group``
      - absolute group number 0 to 63
    * - ``last``
@@ -398,10 +401,13 @@ A write is one of three kinds. ``WR_FULL`` writes a group with byte enables.
 ``data[64l +: 32]`` with enables ``be[8l +: 4]``, and they land in half
 ``half`` of the group, in lane 2 x half + l / 2, bytes 4 x (l mod 2) to
 4 x (l mod 2) + 3. ``WR_MASK`` writes mask bits ``data[31:0]`` with bit
-enables ``be[31:0]`` at bit ``bit_offset`` of the group. ``last`` marks the
-slot's final write to that group. There is one write per bank per cycle. A
-read granted in the cycle after ``wr_done`` sees the write. A unit reports
-completion only after the register file has performed its last write.
+enables ``be[31:0]`` at bit ``bit_offset`` of the group, which is a
+multiple of 4. ``last`` marks the slot's final write to that group. A step
+that carries ``last`` but has no active element is still sent, with every
+enable off, so that the group is reported written. There is one write per
+bank per cycle. A read granted in the cycle after ``wr_done`` sees the
+write. A unit reports completion only after the register file has performed
+its last write.
 
 Memory
 ------
