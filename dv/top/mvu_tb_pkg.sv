@@ -536,6 +536,7 @@ package mvu_tb_pkg;
     bit        done;
     int        responses;
     int        traps;
+    int        illegal_traps;
     int        kills;
     int        flushed;
     int        tlb_faults;

@@ -135,6 +135,7 @@ module tb_core
     env.progress();
     if (r.trap) begin
       env.traps++;
+      if (r.cause == CAUSE_ILLEGAL_INSN) env.illegal_traps++;
       env.trap_resp_cycle = env.cycle;
       trap_taken = 1'b1;
       trap_index = head.index;

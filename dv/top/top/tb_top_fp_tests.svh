@@ -549,14 +549,29 @@
   // 48 cycles after it was written. Two runs of different length cancel
   // the fixed start and drain time, and the rate is counted in element
   // groups (256 bits) per cycle against one per cycle.
-  task automatic test_fp_rate(int sew);
+  //
+  // The plain kernel takes vs2 from v0 and v4 with accumulators v8 to v28,
+  // so it meets the bank conflicts v0/v12 and v4/v8 at LMUL 4. With
+  // conflict_free set vs2 comes from v0 and v12 and the accumulators are
+  // v4, v8 and v16 to v28, and no vd/vs2 pair is in the conflict table.
+  task automatic test_fp_rate(int sew, bit conflict_free = 1'b0);
     int     counts[2] = '{48, 240};
     longint span[2] = '{0, 0};
     int     code = 2;
     int     groups = vlmax(sew, code) * sew / 256;
+    int     accumulators[6] = '{8, 12, 16, 20, 24, 28};
+    int     sources[2] = '{0, 4};
+    string  kernel = "";
+    string  kernel_text = "";
     real    rate;
     int     traps;
     bit [63:0] scalars[4];
+    if (conflict_free) begin
+      accumulators = '{4, 8, 16, 20, 24, 28};
+      sources = '{0, 12};
+      kernel = "_free";
+      kernel_text = " without bank conflicts";
+    end
     prologue();
     fp_units_on();
     quiet_world();
@@ -571,8 +586,8 @@
       int last;
       env.add(csrr(CSR_VL));
       for (int k = 0; k < counts[c]; k++)
-        env.add(fp_named_vf("vfmacc", 8 + 4 * (k % 6), 4 * ((k / 6) % 2), scalars[k % 4]));
-      for (int a = 0; a < 6; a++) env.add(vstore(sew, 8 + 4 * a, FP_OUT + 64'(a * 256)));
+        env.add(fp_named_vf("vfmacc", accumulators[k % 6], sources[(k / 6) % 2], scalars[k % 4]));
+      for (int a = 0; a < 6; a++) env.add(vstore(sew, accumulators[a], FP_OUT + 64'(a * 256)));
       last = env.prog.size() - 1;
       run_program();
       if (env.resp_cycle.exists(first) && env.resp_cycle.exists(last))
@@ -581,14 +596,14 @@
 
     rate = span[1] > span[0] ?
         100.0 * real'((counts[1] - counts[0]) * groups) / real'(span[1] - span[0]) : 0.0;
-    $display("METRIC fma_rate_fp%0d_pct %0.1f target 90", sew, rate);
+    $display("METRIC fma_rate%s_fp%0d_pct %0.1f target 90", kernel, sew, rate);
     finish();
     if (span[0] <= 0 || span[1] <= 0) env.fail("FMA kernel not measured");
     if (env.traps != traps)
       env.fail($sformatf("%0d instructions of the FMA kernel trapped", env.traps - traps));
     if (rate < 90.0)
-      env.fail($sformatf("FP%0d vfmacc.vf kernel at %0.1f percent of peak FMA rate, target 90",
-                         sew, rate));
+      env.fail($sformatf("FP%0d vfmacc.vf kernel%s at %0.1f percent of peak FMA rate, target 90",
+                         sew, kernel_text, rate));
   endtask
 
   task automatic run_fp_test(string name, output bit found);
@@ -600,6 +615,8 @@
       "fp_random": test_fp_random();
       "fp_rate64": test_fp_rate(64);
       "fp_rate32": test_fp_rate(32);
+      "fp_rate64_free": test_fp_rate(64, 1'b1);
+      "fp_rate32_free": test_fp_rate(32, 1'b1);
       default: found = 1'b0;
     endcase
   endtask

@@ -228,10 +228,49 @@
     endcase
   endfunction
 
+  // Illegal draws of the random streams (0 for none). vmul is only illegal
+  // while the multiply unit is missing.
+  localparam int ILLEGAL_VMUL = 1;
+  localparam int ILLEGAL_RESERVED = 2;
+
+  // An encoding that stays illegal whatever units are built: a funct6 that
+  // V 1.0 leaves unused in OPIVV, OPMVV or OPFVV, or an FP operation at
+  // SEW 8 other than the Zvfh conversions. The FP kind switches to SEW 8
+  // first, so the stream goes on at SEW 8 after it. The unused funct6 are
+  // also clear of Zvbb, Zvbc and Zvfbfwma.
+  function automatic void add_reserved();
+    int opi_free[$] = '{6'b001000, 6'b001101, 6'b100100, 6'b100110, 6'b111001};
+    int opm_free[$] = '{6'b010001, 6'b010011, 6'b010101, 6'b010110};
+    int opf_free[$] = '{6'b001011, 6'b001100, 6'b010101, 6'b011010, 6'b100010};
+    int vd = pick_reg();
+    int vs2 = pick_reg();
+    int vs1 = pick_reg();
+    bit vm = !env.rng.chance(20);
+    case (env.rng.range(0, 3))
+      0: env.add(op_vv("reserved.opivv", 6'(env.rng.pick(opi_free)), vd, vs2, vs1, vm, F3_IVV));
+      1: env.add(op_vv("reserved.opmvv", 6'(env.rng.pick(opm_free)), vd, vs2, vs1, vm, F3_MVV));
+      2: env.add(op_vv("reserved.opfvv", 6'(env.rng.pick(opf_free)), vd, vs2, vs1, vm, F3_FVV));
+      default: begin
+        int codes[7] = '{5, 6, 7, 0, 1, 2, 3};
+        set_config(env.rng.range(1, 64), 8, codes[env.rng.range(0, 6)]);
+        vd = pick_reg();
+        vs2 = pick_reg();
+        vs1 = pick_reg();
+        case (env.rng.range(0, 4))
+          0: env.add(op_vv("vfadd.e8", 6'b000000, vd, vs2, vs1, vm, F3_FVV));
+          1: env.add(op_vx("vfmul.e8", 6'b100100, vd, vs2, 64'hffff_ffff_ffff_ff38, vm, F3_FVF));
+          2: env.add(op_vv("vfsgnj.e8", 6'b001000, vd, vs2, vs1, vm, F3_FVV));
+          3: env.add(op_vv("vfmacc.e8", 6'b101100, vd, vs2, vs1, vm, F3_FVV));
+          default: env.add(op_vv("vfwcvt.f.f.v.e8", 6'b010010, pick_reg(16), vs2, 12, vm, F3_FVV));
+        endcase
+      end
+    endcase
+  endfunction
+
   // Random stream with dense register and address reuse. With units set,
   // multiply, divide and fixed-point instructions join the ALU draws; the
   // extra draw is made only then, so older tests keep their streams.
-  function automatic void random_stream(int count, bit faults, bit illegal, bit units = 1'b0);
+  function automatic void random_stream(int count, bit faults, int illegal, bit units = 1'b0);
     make_hot_bases(faults);
     set_config(env.rng.range(1, 64), 64, 3);
     for (int k = 0; k < count; k++) begin
@@ -243,8 +282,9 @@
       end
       else if (kind < 88) env.add(random_mem());
       else if (kind < 93) random_csr();
-      else if (kind < 96 && illegal)
+      else if (kind < 96 && illegal == ILLEGAL_VMUL)
         env.add(op_vv("vmul", F6_VMUL, pick_reg(), pick_reg(), pick_reg(), 1'b1, F3_MVV));
+      else if (kind < 96 && illegal == ILLEGAL_RESERVED) add_reserved();
       else env.add(random_alu());
     end
   endfunction
@@ -863,6 +903,49 @@
     finish();
   endtask
 
+  // As test_kill, with encodings that no build decodes in the trap hold and
+  // in the random work
+  task automatic test_kill_illegal();
+    prologue();
+    env.check_after_kill = 1'b1;
+    env.add(ctl_item(IT_DRAIN));
+    env.add(ctl_item(IT_KILL));
+    set_config(64, 64, 3);
+
+    // Full issue queue behind held responses
+    run_program();
+    env.resp_stall_pct = 100;
+    env.kill_after_index = env.prog.size() + 3;
+    env.kill_after_delay = 30;
+    repeat (20) env.add(op_vv("vadd", F6_VADD, 8, 8, 16));
+    fork
+      begin
+        wait_cycles(80);
+        env.resp_stall_pct = 30;
+      end
+    join_none
+    run_program();
+    env.kill_after_index = -1;
+
+    // Kill in the trap hold of each kind of reserved encoding
+    repeat (12) begin
+      add_reserved();
+      repeat (6) env.add(op_vv("vadd", F6_VADD, pick_reg(), pick_reg(), pick_reg()));
+      run_program();
+    end
+    set_config(64, 64, 3);
+
+    // Interrupts during random work
+    env.irq_per_10k = 100;
+    random_map(1'b1);
+    random_stream(300, 1'b1, ILLEGAL_RESERVED);
+    run_program();
+    env.irq_per_10k = 0;
+    env.check_after_kill = 1'b0;
+    finish();
+    if (env.illegal_traps == 0) env.fail("no illegal-instruction trap was seen");
+  endtask
+
   task automatic test_random();
     prologue();
     random_map(1'b0);
@@ -877,6 +960,16 @@
     env.tlb_lat_max = 20;
     random_stream(1500, 1'b1, 1'b1);
     finish();
+  endtask
+
+  task automatic test_random_illegal();
+    prologue();
+    random_map(1'b1);
+    env.irq_per_10k = 30;
+    env.tlb_lat_max = 20;
+    random_stream(1500, 1'b1, ILLEGAL_RESERVED);
+    finish();
+    if (env.illegal_traps == 0) env.fail("no illegal-instruction trap was seen");
   endtask
 
   task automatic test_backpressure();
@@ -1399,17 +1492,27 @@
   endtask
 
   // A vse64.v across a page end whose second page answers late, or faults,
-  // killed at every cycle from the first page's TLB answer to three cycles
-  // past its first AWVALID. It responds before kill_done_o exactly when
-  // AWVALID rose no later than the kill_i cycle, and otherwise AWVALID never
-  // rises for it.
+  // killed at every cycle from the first page's TLB answer (or three cycles
+  // before its first AWVALID, if that is earlier) to three cycles past the
+  // first AWVALID. With kill_i in cycle t the store has moved when its first
+  // AWVALID rises in t + 1 or earlier, and then it responds before
+  // kill_done_o. Otherwise it is flushed and AWVALID never rises for it.
+  //
+  // The AWVALID cycle of a run without a kill decides which outcome is due.
+  // A boundary one cycle early then fails at kill_i = AWVALID - 1 (no
+  // response, and no kill lands one cycle before AWVALID), one cycle late at
+  // kill_i = AWVALID - 2 (AWVALID rises for a store that should be flushed).
+  // The core issues a flushed store again after kill_done_o, so only AWVALID
+  // and responses up to kill_done_o belong to the killed one.
   task automatic kill_store_sweep(bit fault);
     bit [63:0] base = (fault ? VA_HOLE : VA_DATA + 64'h7000) + 64'h1000 - 64'h20;
     bit [63:0] second_page = base + 64'h20;
     longint    tlb_offset;
     longint    aw_offset;
+    longint    first_offset;
     int        index;
-    bit        boundary = 1'b0;
+    bit        hit_moved = 1'b0;
+    bit        hit_flushed = 1'b0;
     string     variant = fault ? "faulting second page" : "slow second page";
 
     env.tlb_slow_extra[second_page[63:12]] = 30;
@@ -1421,19 +1524,23 @@
     watch(index);
     env.add(vstore(64, 8, base));
     run_program();
-    if (watch_tlb_at < 0 || watch_issue_at < 0) begin
-      env.fail($sformatf("%s: no TLB answer seen for the store", variant));
+    if (watch_tlb_at < 0 || watch_issue_at < 0 || watch_aw_at < 0) begin
+      env.fail($sformatf("%s: no TLB answer or no AWVALID seen for the store", variant));
       return;
     end
     tlb_offset = watch_tlb_at - watch_issue_at;
-    aw_offset = watch_aw_at >= 0 ? watch_aw_at - watch_issue_at : tlb_offset + 40;
+    aw_offset = watch_aw_at - watch_issue_at;
+    first_offset = tlb_offset < aw_offset - 3 ? tlb_offset : aw_offset - 3;
+    if (first_offset < 1) first_offset = 1;
     env.note($sformatf("%s: TLB answer %0d and first AWVALID %0d cycles after the issue",
                        variant, tlb_offset, aw_offset));
 
-    for (longint offset = tlb_offset; offset <= aw_offset + 3; offset++) begin
-      bit aw_by_kill;
-      bit responded;
-      string where;
+    for (longint offset = first_offset; offset <= aw_offset + 3; offset++) begin
+      longint kill_offset;
+      bit     due;
+      bit     aw_by_kill;
+      bit     responded;
+      string  where;
       index = env.prog.size();
       watch(index);
       env.kill_after_index = index;
@@ -1441,26 +1548,47 @@
       env.add(vstore(64, 8, base));
       run_program();
       env.kill_after_index = -1;
-      where = $sformatf("%s, cycles after the issue: kill_i %0d, first AWVALID %0d, response %0d, kill_done_o %0d",
-                        variant, watch_kill_at - watch_issue_at,
-                        watch_aw_at < 0 ? -1 : watch_aw_at - watch_issue_at,
+      if (watch_kill_at < 0 || watch_done_at < 0) begin
+        env.fail($sformatf("%s, kill %0d cycles after the issue: no kill_i or no kill_done_o seen",
+                           variant, offset));
+        continue;
+      end
+
+      kill_offset = watch_kill_at - watch_issue_at;
+      where = $sformatf("%s, cycles after the issue: kill_i %0d, first AWVALID %0d (%0d without a kill), response %0d, kill_done_o %0d",
+                        variant, kill_offset,
+                        watch_aw_at < 0 ? -1 : watch_aw_at - watch_issue_at, aw_offset,
                         watch_resp_at < 0 ? -1 : watch_resp_at - watch_issue_at,
                         watch_done_at - watch_issue_at);
-      aw_by_kill = watch_aw_at >= 0 && watch_aw_at <= watch_kill_at;
+      due = aw_offset <= kill_offset + 1;
+      aw_by_kill = watch_aw_at >= 0 && watch_aw_at <= watch_kill_at + 1;
       responded = watch_resp_at >= 0 && watch_resp_at <= watch_done_at;
-      if (watch_aw_at >= 0 && watch_aw_at == watch_kill_at) boundary = 1'b1;
-      if (aw_by_kill != responded)
-        env.fail($sformatf("%s: AWVALID %0s by the kill_i cycle, but the store %0s before kill_done_o",
+
+      if (responded != due)
+        env.fail($sformatf("%s: the store %0s before kill_done_o, expected it %0s", where,
+                           responded ? "responded" : "did not respond",
+                           due ? "to respond" : "to be flushed"));
+      else if (aw_by_kill != responded)
+        env.fail($sformatf("%s: AWVALID %0s by the cycle after kill_i, but the store %0s before kill_done_o",
                            where, aw_by_kill ? "rose" : "did not rise",
                            responded ? "responded" : "did not respond"));
-      if (!aw_by_kill && watch_aw_at >= 0 && watch_aw_at <= watch_done_at)
+      if (!responded && watch_aw_at >= 0 && watch_aw_at <= watch_done_at)
         env.fail($sformatf("%s: AWVALID rose %0d cycles after kill_i for a flushed store", where,
                            watch_aw_at - watch_kill_at));
       check_kill_done_gap(where);
+
+      if (responded && watch_aw_at == watch_kill_at + 1) hit_moved = 1'b1;
+      if (!responded && (watch_aw_at < 0 || watch_aw_at > watch_done_at) &&
+          kill_offset == aw_offset - 2)
+        hit_flushed = 1'b1;
     end
     env.tlb_slow_extra.delete(second_page[63:12]);
-    if (!boundary)
-      env.fail($sformatf("%s: no kill landed in the cycle of the first AWVALID", variant));
+    if (!hit_moved)
+      env.fail($sformatf("%s: no store responded after a kill one cycle before its first AWVALID",
+                         variant));
+    if (!hit_flushed)
+      env.fail($sformatf("%s: no store was flushed by a kill two cycles before its first AWVALID",
+                         variant));
   endtask
 
   task automatic test_kill_cycle();
@@ -1569,6 +1697,8 @@
       "alias": test_alias();
       "scalar_order": test_scalar_order();
       "kill": test_kill();
+      "kill_illegal": test_kill_illegal();
+      "random_illegal": test_random_illegal();
       "random": test_random();
       "random_fault": test_random_fault();
       "backpressure": test_backpressure();
