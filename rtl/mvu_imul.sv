@@ -537,7 +537,10 @@ module mvu_imul
       wb_push.final_step = p2_final_q;
       wb_push.sat = |(elem_sat & p2_active_q);
     end
-    wb_push.write = (wb_push.req.be != '0);
+    // A step with no active element still goes out when it carries last,
+    // with every enable off, because the scoreboard marks a group written
+    // only on a write with last set
+    wb_push.write = (wb_push.req.be != '0) || wb_push.req.last;
   end
 
   assign wb_push_valid = p2_valid_q || div_done;
@@ -657,7 +660,7 @@ module mvu_imul
   `MVU_ASSERT(WrSlotBusy, wr_valid_o |-> busy_q[wr_o.slot], clk_i, rst_ni)
   `MVU_ASSERT(CplSlotBusy, cpl_valid_o |-> busy_q[cpl_o.slot], clk_i, rst_ni)
   `MVU_ASSERT(OrderNeverFull, disp_valid_i |-> disp_ready_o, clk_i, rst_ni)
-  `MVU_ASSERT(WriteHasEnables, wr_valid_o |-> wr_o.be != '0, clk_i, rst_ni)
+  `MVU_ASSERT(WriteHasEnables, wr_valid_o |-> wr_o.be != '0 || wr_o.last, clk_i, rst_ni)
   `MVU_ASSERT(StepInRange, order_valid && !head.empty |-> step <= head.final_step, clk_i, rst_ni)
   `MVU_ASSERT(CreditsInRange, credits_q <= CreditW'(WbDepth), clk_i, rst_ni)
   `MVU_ASSERT(BufferHasRoom, wb_push_valid |-> wb_push_ready, clk_i, rst_ni)

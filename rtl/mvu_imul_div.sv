@@ -1,8 +1,8 @@
 // Integer divider for one group, one element per lane at a time. All four
 // lanes run in lockstep through the elements of their 64-bit word: operands
-// are made positive, the quotient is developed two bits per cycle by a
-// restoring radix-4 recurrence against D, 2D and 3D, and the signs are put
-// back at the end. Operands must stay stable from start_i to done_o.
+// are made positive, the quotient is developed two bits per cycle by two
+// restoring radix-2 steps in series, and the signs are put back at the end.
+// Operands must stay stable from start_i to done_o.
 `include "mvu_assert.svh"
 
 module mvu_imul_div
@@ -24,15 +24,14 @@ module mvu_imul_div
   output logic  [GROUP_W-1:0] result_o
 );
 
-  localparam int unsigned PartialW = LANE_W + 2;
-  localparam int unsigned DiffW = LANE_W + 3;
+  localparam int unsigned ShiftedW = LANE_W + 1;
+  localparam int unsigned DiffW = LANE_W + 2;
   localparam int unsigned ElemIdxW = $clog2(LANE_BYTES);
   localparam int unsigned IterW = $clog2(LANE_W / 2);
 
   typedef enum logic [2:0] {
     DIV_IDLE,
     DIV_SETUP,
-    DIV_TRIPLE,
     DIV_ITER,
     DIV_FIX,
     DIV_DONE
@@ -94,12 +93,11 @@ module mvu_imul_div
   always_comb begin
     state_d = state_q;
     unique case (state_q)
-      DIV_IDLE:   if (start_i) state_d = DIV_SETUP;
-      DIV_SETUP:  state_d = DIV_TRIPLE;
-      DIV_TRIPLE: state_d = DIV_ITER;
-      DIV_ITER:   if (iter_q == last_iter) state_d = DIV_FIX;
-      DIV_FIX:    state_d = (elem_q == last_elem) ? DIV_DONE : DIV_SETUP;
-      default:    state_d = DIV_IDLE;
+      DIV_IDLE:  if (start_i) state_d = DIV_SETUP;
+      DIV_SETUP: state_d = DIV_ITER;
+      DIV_ITER:  if (iter_q == last_iter) state_d = DIV_FIX;
+      DIV_FIX:   state_d = (elem_q == last_elem) ? DIV_DONE : DIV_SETUP;
+      default:   state_d = DIV_IDLE;
     endcase
   end
 
@@ -124,22 +122,21 @@ module mvu_imul_div
 
   // Lane datapaths
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
-    logic [  LANE_W-1:0] dividend;
-    logic [  LANE_W-1:0] divisor;
-    logic [  LANE_W-1:0] quotient_q;
-    logic [  LANE_W-1:0] partial_q;
-    logic [  LANE_W-1:0] divisor_q;
-    logic [PartialW-1:0] triple_q;
-    logic                negate_quotient_q;
-    logic                negate_remainder_q;
-    logic                by_zero_q;
-    logic [  LANE_W-1:0] result_q;
-    logic [  LANE_W-1:0] negate_in;
-    logic [  LANE_W-1:0] negated;
-    logic [  LANE_W-1:0] magnitude_divisor;
-    logic [  LANE_W-1:0] answer;
-    logic                dividend_negative;
-    logic                divisor_negative;
+    logic [LANE_W-1:0] dividend;
+    logic [LANE_W-1:0] divisor;
+    logic [LANE_W-1:0] quotient_q;
+    logic [LANE_W-1:0] partial_q;
+    logic [LANE_W-1:0] divisor_q;
+    logic              negate_quotient_q;
+    logic              negate_remainder_q;
+    logic              by_zero_q;
+    logic [LANE_W-1:0] result_q;
+    logic [LANE_W-1:0] negate_in;
+    logic [LANE_W-1:0] negated;
+    logic [LANE_W-1:0] magnitude_divisor;
+    logic [LANE_W-1:0] answer;
+    logic              dividend_negative;
+    logic              divisor_negative;
 
     assign dividend = element_of(dividend_i[LANE_W*lane+:LANE_W], width_i, elem_q, signed_i);
     assign divisor = element_of(divisor_i[LANE_W*lane+:LANE_W], width_i, elem_q, signed_i);
@@ -177,16 +174,25 @@ module mvu_imul_div
       end
     end
 
-    // Recurrence step: compare 4R + two dividend bits with D, 2D and 3D
-    logic [PartialW-1:0] shifted;
-    logic [   DiffW-1:0] minus_one;
-    logic [   DiffW-1:0] minus_two;
-    logic [   DiffW-1:0] minus_three;
+    // Two recurrence steps: subtract D from 2R plus the next dividend bit
+    // wherever the difference is not negative
+    logic [ShiftedW-1:0] first_shifted;
+    logic [   DiffW-1:0] first_diff;
+    logic                first_bit;
+    logic [  LANE_W-1:0] first_partial;
+    logic [ShiftedW-1:0] second_shifted;
+    logic [   DiffW-1:0] second_diff;
+    logic                second_bit;
+    logic [  LANE_W-1:0] second_partial;
 
-    assign shifted = {partial_q, quotient_q[LANE_W-1:LANE_W-2]};
-    assign minus_one = DiffW'(shifted) - DiffW'(divisor_q);
-    assign minus_two = DiffW'(shifted) - DiffW'({divisor_q, 1'b0});
-    assign minus_three = DiffW'(shifted) - DiffW'(triple_q);
+    assign first_shifted = {partial_q, quotient_q[LANE_W-1]};
+    assign first_diff = DiffW'(first_shifted) - DiffW'(divisor_q);
+    assign first_bit = !first_diff[DiffW-1];
+    assign first_partial = first_bit ? first_diff[LANE_W-1:0] : first_shifted[LANE_W-1:0];
+    assign second_shifted = {first_partial, quotient_q[LANE_W-2]};
+    assign second_diff = DiffW'(second_shifted) - DiffW'(divisor_q);
+    assign second_bit = !second_diff[DiffW-1];
+    assign second_partial = second_bit ? second_diff[LANE_W-1:0] : second_shifted[LANE_W-1:0];
 
     always_ff @(posedge clk_i) begin
       unique case (state_q)
@@ -203,23 +209,9 @@ module mvu_imul_div
           negate_remainder_q <= dividend_negative;
           by_zero_q <= (divisor == '0);
         end
-        DIV_TRIPLE: begin
-          triple_q <= PartialW'(divisor_q) + PartialW'({divisor_q, 1'b0});
-        end
         DIV_ITER: begin
-          if (!minus_three[DiffW-1]) begin
-            partial_q  <= minus_three[LANE_W-1:0];
-            quotient_q <= {quotient_q[LANE_W-3:0], 2'd3};
-          end else if (!minus_two[DiffW-1]) begin
-            partial_q  <= minus_two[LANE_W-1:0];
-            quotient_q <= {quotient_q[LANE_W-3:0], 2'd2};
-          end else if (!minus_one[DiffW-1]) begin
-            partial_q  <= minus_one[LANE_W-1:0];
-            quotient_q <= {quotient_q[LANE_W-3:0], 2'd1};
-          end else begin
-            partial_q  <= shifted[LANE_W-1:0];
-            quotient_q <= {quotient_q[LANE_W-3:0], 2'd0};
-          end
+          partial_q  <= second_partial;
+          quotient_q <= {quotient_q[LANE_W-3:0], first_bit, second_bit};
         end
         DIV_FIX: begin
           for (int k = 0; k < LANE_BYTES; k++) begin
@@ -241,10 +233,9 @@ module mvu_imul_div
 
     assign result_o[LANE_W*lane+:LANE_W] = result_q;
 
-    // Bits of the recurrence that a valid partial remainder never sets
+    // A partial remainder is below D, so these bits are never set
     logic unused_high;
-    assign unused_high = ^{minus_one[DiffW-2:LANE_W], minus_two[DiffW-2:LANE_W],
-                           minus_three[DiffW-2:LANE_W], shifted[PartialW-1:LANE_W]};
+    assign unused_high = ^{first_diff[DiffW-2:LANE_W], second_diff[DiffW-2:LANE_W]};
   end
 
   `MVU_ASSERT(StartWhenIdle, start_i |-> state_q == DIV_IDLE, clk_i, rst_ni)

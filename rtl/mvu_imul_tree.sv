@@ -1,7 +1,8 @@
 // Radix-4 Booth partial products and carry-save tree of one lane. Element j
-// of width w owns product bits 2wj to 2wj + 2w - 1, and every row stays inside
-// the region of its element, so one 64x64 array serves all four widths. We
-// keep regions apart by killing the carries that would enter the next region.
+// of width w owns product bits 2wj to 2wj + 2w - 1. Booth row k multiplies
+// the multiplicand element that holds multiplier bit 2k, kept at its own bit
+// positions, so every row lands at bit 2k whatever the width, and one array
+// serves all four widths. Carries that would enter the next region are killed.
 `include "mvu_assert.svh"
 
 module mvu_imul_tree
@@ -20,7 +21,10 @@ module mvu_imul_tree
   localparam int unsigned ProdW = 2 * LANE_W;
   localparam int unsigned NumDigits = LANE_W / 2;
   localparam int unsigned NumWidths = 4;
-  localparam int unsigned NumRows = NumDigits + 4;
+  localparam int unsigned NumChunks = LANE_W / 8;
+  localparam int unsigned DigitsPerChunk = 4;
+  localparam int unsigned SpanW = LANE_W + 3;
+  localparam int unsigned NumRows = NumDigits + 2;
 
   function automatic int unsigned rows_after(input int unsigned levels);
     int unsigned rows;
@@ -70,7 +74,35 @@ module mvu_imul_tree
     return result;
   endfunction
 
+  // Bits of the element that holds multiplier bit 8 * chunk, in place
+  function automatic logic [SpanW-1:0] inside_mask(input int unsigned elem_w,
+                                                   input int unsigned chunk);
+    logic [SpanW-1:0] result;
+    int unsigned low;
+    low = (8 * chunk / elem_w) * elem_w;
+    result = '0;
+    for (int unsigned p = low; p < low + elem_w; p++) result[p] = 1'b1;
+    return result;
+  endfunction
+
+  // One bit at the given distance above the top of that element
+  function automatic logic [SpanW-1:0] above_mask(
+      input int unsigned elem_w, input int unsigned chunk, input int unsigned distance);
+    logic [SpanW-1:0] result;
+    int unsigned low;
+    low = (8 * chunk / elem_w) * elem_w;
+    result = '0;
+    result[low+elem_w+distance] = 1'b1;
+    return result;
+  endfunction
+
+  logic [NumWidths-1:0] width_hot;
+
+  assign width_hot = NumWidths'(1) << width_i;
+
   // Booth digits
+  // A zero digit read as -0 (111) is turned into +0, so the negation bit
+  // never has to undo an all-ones row.
   logic [LANE_W:0] multiplier_ext;
   logic [NumDigits-1:0] digit_one;
   logic [NumDigits-1:0] digit_two;
@@ -95,78 +127,128 @@ module mvu_imul_tree
       high = multiplier_ext[2*k+2];
       digit_one[k] = mid ^ low;
       digit_two[k] = (high && !mid && !low) || (!high && mid && low);
-      digit_neg[k] = high;
+      digit_neg[k] = high && !(mid && low);
     end
   end
 
-  // Rows at each width
-  logic [ProdW-1:0] rows_at_width[NumWidths][NumRows];
+  // Operand of each chunk of four rows
+  // The element is kept at its own position and extended by two sign bits
+  // above its top. The field marks the w + 2 bits a row may set.
+  logic [SpanW-1:0] once_of_chunk     [NumChunks];
+  logic [SpanW-1:0] twice_of_chunk    [NumChunks];
+  logic [SpanW-1:0] once_inv_of_chunk [NumChunks];
+  logic [SpanW-1:0] twice_inv_of_chunk[NumChunks];
 
-  for (genvar wi = 0; wi < NumWidths; wi++) begin : g_width
-    localparam int unsigned ElemW = 8 << wi;
-    localparam int unsigned FieldW = ElemW + 2;
-
-    logic [ProdW-1:0] negation;
-    logic [ProdW-1:0] correction;
-
-    for (genvar k = 0; k < NumDigits; k++) begin : g_digit
-      localparam int unsigned Low = (2 * k / ElemW) * ElemW;
-      localparam int unsigned Offset = 2 * k + Low;
-      localparam bit Last = (2 * k + 2 == Low + ElemW);
-
-      logic              extension;
-      logic [FieldW-1:0] once;
-      logic [FieldW-1:0] twice;
-      logic [FieldW-1:0] partial;
-
-      assign extension = multiplicand_signed_i && multiplicand_i[Low+ElemW-1];
-      assign once = {extension, extension, multiplicand_i[Low+:ElemW]};
-      assign twice = {once[FieldW-2:0], 1'b0};
-      assign partial = (({FieldW{digit_one[k]}} & once) | ({FieldW{digit_two[k]}} & twice)) ^
-          {FieldW{digit_neg[k]}};
-
-      if (Last) begin : g_last
-        assign rows_at_width[wi][k] = ProdW'(partial) << Offset;
-      end else begin : g_inner
-        assign rows_at_width[wi][k] = ProdW'({!partial[FieldW-1], partial}) << Offset;
-      end
-
-    end
+  for (genvar chunk = 0; chunk < NumChunks; chunk++) begin : g_chunk
+    logic [SpanW-1:0] in_element;
+    logic [SpanW-1:0] first_above;
+    logic [SpanW-1:0] second_above;
+    logic [SpanW-1:0] operand;
+    logic [SpanW-1:0] field;
+    logic [SpanW-1:0] sign_one;
+    logic [SpanW-1:0] sign_two;
 
     always_comb begin
-      negation = '0;
-      for (int k = 0; k < NumDigits; k++) begin
-        negation[2*k+(2*k/ElemW)*ElemW] = digit_neg[k];
+      in_element   = '0;
+      first_above  = '0;
+      second_above = '0;
+      for (int wi = 0; wi < NumWidths; wi++) begin
+        in_element |= inside_mask(8 << wi, chunk) & {SpanW{width_hot[wi]}};
+        first_above |= above_mask(8 << wi, chunk, 0) & {SpanW{width_hot[wi]}};
+        second_above |= above_mask(8 << wi, chunk, 1) & {SpanW{width_hot[wi]}};
       end
     end
 
-    // An unsigned multiplier with its top bit set reads as negative in Booth
-    // form, so the multiplicand is added once more at weight 2^w
-    for (genvar elem = 0; elem < LANE_W / ElemW; elem++) begin : g_elem
-      logic fix;
-      assign fix = !multiplier_signed_i && multiplier_i[elem*ElemW+ElemW-1];
-      assign correction[2*ElemW*elem+:ElemW] = '0;
-      assign correction[2*ElemW*elem+ElemW+:ElemW] = fix ? multiplicand_i[elem*ElemW+:ElemW] : '0;
+    assign sign_one = SpanW'(multiplicand_i) << 1;
+    assign sign_two = SpanW'(multiplicand_i) << 2;
+    assign operand = (in_element & SpanW'(multiplicand_i)) |
+        ({SpanW{multiplicand_signed_i}} & ((first_above & sign_one) | (second_above & sign_two)));
+    assign field = in_element | first_above | second_above;
+    assign once_of_chunk[chunk] = operand;
+    assign twice_of_chunk[chunk] = (operand << 1) & field;
+    assign once_inv_of_chunk[chunk] = ~operand & field;
+    assign twice_inv_of_chunk[chunk] = ~(operand << 1) & field;
+  end
+
+  // Partial product rows
+  logic [ProdW-1:0] first_rows[NumRows];
+
+  for (genvar k = 0; k < NumDigits; k++) begin : g_digit
+    localparam int unsigned Chunk = k / DigitsPerChunk;
+
+    logic             pick_once;
+    logic             pick_twice;
+    logic             pick_once_inv;
+    logic             pick_twice_inv;
+    logic [SpanW-1:0] partial;
+    logic [SpanW-1:0] top;
+    logic [SpanW-1:0] row;
+
+    // The inverted sign bit sits above the field of every row but the
+    // element's last
+    always_comb begin
+      top = '0;
+      for (int wi = 0; wi < NumWidths; wi++) begin
+        if ((2 * k + 2) % (8 << wi) != 0) begin
+          top |= above_mask(8 << wi, Chunk, 2) & {SpanW{width_hot[wi]}};
+        end
+      end
     end
 
-    assign rows_at_width[wi][NumDigits]   = negation;
-    assign rows_at_width[wi][NumDigits+1] = correction;
-    assign rows_at_width[wi][NumDigits+2] = sign_constant(ElemW);
-    assign rows_at_width[wi][NumDigits+3] = addend_i;
+    // Both polarities come from the chunk, so a row bit is one AND-OR
+    assign pick_once = digit_one[k] && !digit_neg[k];
+    assign pick_twice = digit_two[k] && !digit_neg[k];
+    assign pick_once_inv = digit_one[k] && digit_neg[k];
+    assign pick_twice_inv = digit_two[k] && digit_neg[k];
+    assign partial = ({SpanW{pick_once}} & once_of_chunk[Chunk]) |
+        ({SpanW{pick_twice}} & twice_of_chunk[Chunk]) |
+        ({SpanW{pick_once_inv}} & once_inv_of_chunk[Chunk]) |
+        ({SpanW{pick_twice_inv}} & twice_inv_of_chunk[Chunk]);
+    assign row = partial | (top & ~(partial << 1));
+    assign first_rows[k] = ProdW'(row) << (2 * k);
   end
+
+  // Negation bits, unsigned fix-up, sign constant and addend
+  logic [ProdW-1:0] negation;
+  logic [ProdW-1:0] correction;
+  logic [ProdW-1:0] constant;
+  logic [ProdW-1:0] kill;
+
+  always_comb begin
+    negation = '0;
+    correction = '0;
+    constant = '0;
+    kill = '0;
+    for (int wi = 0; wi < NumWidths; wi++) begin
+      int unsigned elem_w;
+      elem_w = 8 << wi;
+      if (width_hot[wi]) begin
+        for (int k = 0; k < NumDigits; k++) begin
+          negation[2*k+(2*k/elem_w)*elem_w] = digit_neg[k];
+        end
+
+        // An unsigned multiplier with its top bit set reads as negative in
+        // Booth form, so the multiplicand is added once more at weight 2^w
+        for (int elem = 0; elem < LANE_W / elem_w; elem++) begin
+          if (!multiplier_signed_i && multiplier_i[elem*elem_w+elem_w-1]) begin
+            for (int t = 0; t < elem_w; t++) begin
+              correction[2*elem_w*elem+elem_w+t] = multiplicand_i[elem*elem_w+t];
+            end
+          end
+        end
+      end
+      constant |= sign_constant(elem_w) & {ProdW{width_hot[wi]}};
+      kill |= region_starts(elem_w) & {ProdW{width_hot[wi]}};
+    end
+  end
+
+  // Negation bits fall in the low half of a region and the fix-up in the
+  // high half. The addend sits in the low half and the sign constant has no
+  // bit below w + 2, so each pair shares a row.
+  assign first_rows[NumDigits]   = negation | correction;
+  assign first_rows[NumDigits+1] = constant | addend_i;
 
   // Carry-save tree
-  logic [ProdW-1:0] kill_by_width[NumWidths];
-  logic [ProdW-1:0] kill;
-  logic [ProdW-1:0] first_rows   [  NumRows];
-
-  for (genvar wi = 0; wi < NumWidths; wi++) begin : g_kill
-    assign kill_by_width[wi] = region_starts(8 << wi);
-  end
-
-  assign kill = kill_by_width[width_i];
-  assign first_rows = rows_at_width[width_i];
-
   for (genvar level = 0; level < NumLevels; level++) begin : g_level
     localparam int unsigned Inputs = rows_after(level);
     localparam int unsigned Groups = Inputs / 3;
