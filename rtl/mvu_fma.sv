@@ -10,35 +10,35 @@ module mvu_fma
   import mvu_pkg::*;
   import mvu_fma_pkg::*;
 #(
-  parameter int unsigned WB_DEPTH = 16
+    parameter int unsigned WB_DEPTH = 32
 ) (
-  input logic clk_i,
-  // Assertions sample the reset synchronously through disable iff
-  // verilator lint_off SYNCASYNCNET
-  input logic rst_ni,
-  // verilator lint_on SYNCASYNCNET
+    input logic clk_i,
+    // Assertions sample the reset synchronously through disable iff
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
 
-  // Dispatch
-  input  logic  disp_valid_i,
-  output logic  disp_ready_o,
-  input  disp_t disp_i,
+    // Dispatch
+    input  logic  disp_valid_i,
+    output logic  disp_ready_o,
+    input  disp_t disp_i,
 
-  // Operand requests and operands
-  output logic    rq_valid_o,
-  input  logic    rq_ready_i,
-  output op_req_t rq_o,
-  input  logic    opnd_valid_i,
-  output logic    opnd_ready_o,
-  input  opnd_t   opnd_i,
+    // Operand requests and operands
+    output logic    rq_valid_o,
+    input  logic    rq_ready_i,
+    output op_req_t rq_o,
+    input  logic    opnd_valid_i,
+    output logic    opnd_ready_o,
+    input  opnd_t   opnd_i,
 
-  // Register file write
-  output logic    wr_valid_o,
-  input  logic    wr_ready_i,
-  output wr_req_t wr_o,
+    // Register file write
+    output logic    wr_valid_o,
+    input  logic    wr_ready_i,
+    output wr_req_t wr_o,
 
-  // Completion
-  output logic cpl_valid_o,
-  output cpl_t cpl_o
+    // Completion
+    output logic cpl_valid_o,
+    output cpl_t cpl_o
 );
 
   localparam int unsigned StepW = 5;
@@ -433,14 +433,13 @@ module mvu_fma
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
     mvu_fma_lane u_lane (
-        .clk_i    (clk_i),
-        .ctl_i    (exec.ctl),
-        .a_i      (op_a_q[LANE_W*lane+:LANE_W]),
-        .b_i      (op_b_q[LANE_W*lane+:LANE_W]),
-        .c_i      (op_c_q[LANE_W*lane+:LANE_W]),
-        .fmt_out_i(last_stage.width),
-        .result_o (lane_result[lane]),
-        .flags_o  (lane_flags[lane])
+        .clk_i   (clk_i),
+        .ctl_i   (exec.ctl),
+        .a_i     (op_a_q[LANE_W*lane+:LANE_W]),
+        .b_i     (op_b_q[LANE_W*lane+:LANE_W]),
+        .c_i     (op_c_q[LANE_W*lane+:LANE_W]),
+        .result_o(lane_result[lane]),
+        .flags_o (lane_flags[lane])
     );
   end
 
@@ -484,7 +483,9 @@ module mvu_fma
   end
 
   // Write-back buffer. A step with no active element takes an entry too,
-  // which keeps completion behind the last step in order.
+  // which keeps completion behind the last step in order. It is still sent as
+  // a write with no enables when it carries last, so that the group's last
+  // mark reaches the register file.
 
   wb_ctl_t                          wb_push_ctl;
   logic                             wb_valid;
@@ -493,7 +494,7 @@ module mvu_fma
   logic    [$clog2(WB_DEPTH+1)-1:0] wb_count;
 
   always_comb begin
-    wb_push_ctl.write = (result_be != '0);
+    wb_push_ctl.write = (result_be != '0) || last_stage.dst_last;
     wb_push_ctl.final_step = last_stage.final_step;
     wb_push_ctl.last = last_stage.dst_last;
     wb_push_ctl.slot = last_stage.slot;
@@ -534,38 +535,45 @@ module mvu_fma
 
   // Completion and accrued flags
 
-  logic [4:0] flags_acc_q;
-  logic       cpl_valid_q;
-  cpl_t       cpl_q;
+  logic [       4:0] flags_acc_q;
+  logic              cpl_valid_q;
+  logic [SLOT_W-1:0] cpl_slot_q;
+  logic [       4:0] cpl_fflags_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      flags_acc_q <= '0;
-      cpl_valid_q <= 1'b0;
-      cpl_q <= '0;
+      flags_acc_q  <= '0;
+      cpl_valid_q  <= 1'b0;
+      cpl_slot_q   <= '0;
+      cpl_fflags_q <= '0;
     end else begin
       cpl_valid_q <= wb_completes || empty_retire;
       if (wb_pop) begin
         flags_acc_q <= wb_head.final_step ? '0 : flags_acc_q | wb_head.fflags;
       end
       if (wb_completes) begin
-        cpl_q.slot   <= wb_head.slot;
-        cpl_q.fflags <= flags_acc_q | wb_head.fflags;
+        cpl_slot_q   <= wb_head.slot;
+        cpl_fflags_q <= flags_acc_q | wb_head.fflags;
       end else if (empty_retire) begin
-        cpl_q.slot   <= order_slot;
-        cpl_q.fflags <= '0;
+        cpl_slot_q   <= order_slot;
+        cpl_fflags_q <= '0;
       end
     end
   end
 
   assign cpl_valid_o = cpl_valid_q;
-  assign cpl_o = cpl_q;
+  // vxsat and scalar are constant zero, so only slot and fflags are registered
+  always_comb begin
+    cpl_o = '0;
+    cpl_o.slot = cpl_slot_q;
+    cpl_o.fflags = cpl_fflags_q;
+  end
 
   // Slot occupancy, for the checks below
   always_comb begin
     busy_d = busy_q;
     if (cpl_valid_q) begin
-      busy_d[cpl_q.slot] = 1'b0;
+      busy_d[cpl_slot_q] = 1'b0;
     end
     if (disp_fire) begin
       busy_d[disp_i.slot] = 1'b1;
@@ -616,7 +624,7 @@ module mvu_fma
   `MVU_ASSERT(DispFpWidth, disp_valid_i |-> disp_entry.width != SEW_8 && disp_uop.sew != SEW_8,
               clk_i, rst_ni)
   `MVU_ASSERT(DispSlotFree,
-              disp_fire |-> !busy_q[disp_i.slot] || (cpl_valid_q && cpl_q.slot == disp_i.slot),
+              disp_fire |-> !busy_q[disp_i.slot] || (cpl_valid_q && cpl_slot_q == disp_i.slot),
               clk_i, rst_ni)
   `MVU_ASSERT(DispStepsFit,
               disp_valid_i && !disp_entry.empty |-> disp_entry.final_step < StepW'(16), clk_i,
@@ -633,7 +641,7 @@ module mvu_fma
   `MVU_ASSERT(CplSlotBusy, cpl_valid_o |-> busy_q[cpl_o.slot], clk_i, rst_ni)
   `MVU_ASSERT(CreditCoversFlight, 32'(credit_q) + 32'(in_flight_q) + 32'(wb_count) == WB_DEPTH,
               clk_i, rst_ni)
-  `MVU_ASSERT(WriteHasEnables, wr_valid_o |-> wr_o.be != '0, clk_i, rst_ni)
+  `MVU_ASSERT(WriteHasEnables, wr_valid_o |-> wr_o.be != '0 || wr_o.last, clk_i, rst_ni)
   `MVU_ASSERT(StepInRange, order_valid && !head.empty |-> step <= head.final_step, clk_i, rst_ni)
 
 endmodule

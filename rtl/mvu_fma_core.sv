@@ -1,41 +1,36 @@
-// One fused multiply-add datapath of precision P (53, 24 or 11 bits). It
-// computes a * b + c for any format up to its own and rounds once at the
-// destination format. The product arrives from the lane's shared multiplier
-// as three carry-save rows in this core's frame, and the core handles
-// exponents, specials, addend alignment, the final add, normalization and
-// rounding over six register stages. It has no stall and no valid bit,
-// because the caller keeps the control pipeline beside it.
+// Segmented FMA datapath of one lane: one FP64, two FP32 or four FP16
+// multiply-adds per cycle. Each element has its own first stage
+// (mvu_fma_front) and its own rounding, while alignment, the final add,
+// magnitude and normalization run on one 165-bit frame that is split into
+// one, two or four sections by the destination format. A section is exactly
+// the sum window of its element (3P+6 bits, worked modulo its width), and a
+// zero gap bit between sections takes the carry out of the lower one.
 `include "mvu_assert.svh"
 
 module mvu_fma_core
   import mvu_pkg::*;
   import mvu_fma_pkg::*;
-#(
-  parameter int unsigned P = 53
-) (
-  input  logic                     clk_i,
-  input  fma_ctl_t                 ctl_i,
-  input  logic     [63:0]          m1_i,
-  input  logic     [63:0]          m2_i,
-  input  logic     [63:0]          add_i,
-  input  logic     [ 2:0][2*P-1:0] prod_rows_i,
-  output logic     [63:0]          result_o,
-  output logic     [ 4:0]          flags_o
+(
+    input  logic                   clk_i,
+    input  fma_ctl_t               ctl_i,
+    input  logic     [63:0]        m1_i,
+    input  logic     [63:0]        m2_i,
+    input  logic     [63:0]        add_i,
+    input  logic     [ 1:0][105:0] prod_rows_i,
+    output logic     [63:0]        result_o,
+    output logic     [ 3:0][  4:0] flags_o
 );
 
-  // Sum window: the addend may sit up to P+3 bits above the product's unit
-  // bit, so W = 3P+4 bits hold both with two guard bits under the product.
-  localparam int unsigned W = 3 * P + 4;
-  localparam int unsigned TW = W + 2;
-  localparam int unsigned MW = W + 1;
-  localparam int unsigned PW = 2 * P;
-  localparam int unsigned ShW = $clog2(W + 1);
-  localparam int unsigned LzW = $clog2(MW + 1);
-  localparam int unsigned TzW = $clog2(P + 1);
-  localparam int unsigned LzPW = $clog2(P + 1);
-  localparam int unsigned EW = 14;
-  localparam int unsigned TopW = P + 3;
-  localparam int unsigned NumFmt = (P >= 53) ? 3 : (P >= 24) ? 2 : 1;
+  localparam int unsigned FrameW = 165;
+  localparam int unsigned NumElems = 7;
+  localparam int unsigned NumModes = 3;
+  localparam int unsigned NoElem = 15;
+  localparam int unsigned ShiftW = 8;
+
+  // Modes, by destination format
+  localparam logic [1:0] Mode64 = 2'd0;
+  localparam logic [1:0] Mode32 = 2'd1;
+  localparam logic [1:0] Mode16 = 2'd2;
 
   // fflags bits
   localparam int unsigned FlagNv = 4;
@@ -43,62 +38,54 @@ module mvu_fma_core
   localparam int unsigned FlagUf = 1;
   localparam int unsigned FlagNx = 0;
 
-  typedef logic signed [EW-1:0] exp_t;
-
-  typedef struct packed {
-    logic         sign;
-    exp_t         exp;
-    logic [P-1:0] sig;
-    logic         zero;
-    logic         infinite;
-    logic         nan;
-    logic         snan;
-  } operand_t;
-
-  // Unpacked value is sig * 2^(exp - (P-1)), and a subnormal keeps exp at emin
-  function automatic operand_t unpack(input logic [63:0] raw, input vsew_e fmt);
-    operand_t        value;
-    logic     [10:0] biased;
-    logic     [51:0] frac;
-    logic            top_exp;
-    exp_t            bias;
-    unique case (fmt)
-      SEW_16: begin
-        value.sign = raw[15];
-        biased = 11'(raw[14:10]);
-        frac = {raw[9:0], 42'b0};
-        top_exp = &raw[14:10];
-        bias = exp_t'(15);
-      end
-      SEW_32: begin
-        value.sign = raw[31];
-        biased = 11'(raw[30:23]);
-        frac = {raw[22:0], 29'b0};
-        top_exp = &raw[30:23];
-        bias = exp_t'(127);
-      end
-      default: begin
-        value.sign = raw[63];
-        biased = raw[62:52];
-        frac = raw[51:0];
-        top_exp = &raw[62:52];
-        bias = exp_t'(1023);
-      end
-    endcase
-    value.zero = (biased == '0) && (frac == '0);
-    value.infinite = top_exp && (frac == '0);
-    value.nan = top_exp && (frac != '0);
-    value.snan = value.nan && !frac[51];
-    value.exp = (biased == '0) ? exp_t'(1) - bias : exp_t'(biased) - bias;
-    value.sig = {biased != '0, frac[51-:P-1]};
-    return value;
+  // Element 0 is the FP64 one, 1 and 2 the FP32 ones, 3 to 6 the FP16 ones
+  function automatic int unsigned prec_of(input int unsigned elem);
+    return (elem == 0) ? 53 : (elem < 3) ? 24 : 11;
   endfunction
 
-  function automatic exp_t emin_of(input vsew_e fmt);
+  function automatic int unsigned mode_of(input int unsigned elem);
+    return (elem == 0) ? 0 : (elem < 3) ? 1 : 2;
+  endfunction
+
+  function automatic int unsigned base_of(input int unsigned elem);
+    return (elem == 0) ? 0 : (elem < 3) ? 80 * (elem - 1) : 41 * (elem - 3);
+  endfunction
+
+  function automatic int unsigned section_w(input int unsigned elem);
+    return 3 * prec_of(elem) + 6;
+  endfunction
+
+  function automatic logic [NumModes-1:0][FrameW-1:0][3:0] elem_map();
+    logic [NumModes-1:0][FrameW-1:0][3:0] map;
+    for (int unsigned mode = 0; mode < NumModes; mode++) begin
+      for (int unsigned index = 0; index < FrameW; index++) begin
+        map[mode][index] = 4'(NoElem);
+        for (int unsigned elem = 0; elem < NumElems; elem++) begin
+          if (mode_of(
+                  elem
+              ) == mode && index >= base_of(
+                  elem
+              ) && index < base_of(
+                  elem
+              ) + section_w(
+                  elem
+              )) begin
+            map[mode][index] = 4'(elem);
+          end
+        end
+      end
+    end
+    return map;
+  endfunction
+
+  // Element owning each frame bit in each mode, NoElem for a gap
+  localparam logic [NumModes-1:0][FrameW-1:0][3:0] ElemMap = elem_map();
+
+  function automatic logic [1:0] mode_from(input vsew_e fmt);
     unique case (fmt)
-      SEW_16:  return exp_t'(-14);
-      SEW_32:  return exp_t'(-126);
-      default: return exp_t'(-1022);
+      SEW_16:  return Mode16;
+      SEW_32:  return Mode32;
+      default: return Mode64;
     endcase
   endfunction
 
@@ -113,397 +100,498 @@ module mvu_fma_core
     endcase
   endfunction
 
-  // Stage 1: unpack, specials, exponents
+  // Stage 1: one front end per element
 
-  operand_t op_a, op_b, op_c;
-  logic sign_prod, sign_add, eff_sub;
-  logic res_nan, res_inf, inf_sign, invalid, prod_zero;
-  exp_t exp_prod, exp_diff, exp_ref;
-  logic [ShW-1:0] shamt;
-  logic addend_off;
-  logic [TzW-1:0] addend_tz;
+  logic      [NumElems-1:0][      52:0] sig_c;
+  logic      [NumElems-1:0][ShiftW-1:0] shamt;
+  logic      [NumElems-1:0][       5:0] tz;
+  fma_elem_t [NumElems-1:0]             s1_elem;
 
-  operand_t addend_raw;
-  logic [LzPW-1:0] addend_lz;
-  logic addend_norm;
-  logic addend_raw_empty;
+  for (genvar elem = 0; elem < NumElems; elem++) begin : g_front
+    localparam int unsigned P = prec_of(elem);
+    localparam int unsigned ShW = $clog2(3 * P + 5);
+    localparam int unsigned TzW = $clog2(P + 1);
+    localparam int unsigned SlotW = 64 >> mode_of(elem);
+    localparam int unsigned Slot = (elem == 0) ? 0 : (elem < 3) ? elem - 1 : elem - 3;
 
-  assign addend_raw = unpack(add_i, ctl_i.fmt_add);
+    logic [  P-1:0] front_sig_c;
+    logic [ShW-1:0] front_shamt;
+    logic [TzW-1:0] front_tz;
 
-  mvu_fma_lzc #(
-      .WIDTH(P)
-  ) u_addend_lz (
-      .data_i (addend_raw.sig),
-      .count_o(addend_lz),
-      .empty_o(addend_raw_empty)
-  );
+    mvu_fma_front #(
+        .P(P)
+    ) u_front (
+        .clk_i  (clk_i),
+        .ctl_i  (ctl_i),
+        .m1_i   (64'(m1_i[SlotW*Slot+:SlotW])),
+        .m2_i   (64'(m2_i[SlotW*Slot+:SlotW])),
+        .add_i  (64'(add_i[SlotW*Slot+:SlotW])),
+        .sig_c_o(front_sig_c),
+        .shamt_o(front_shamt),
+        .tz_o   (front_tz),
+        .elem_o (s1_elem[elem])
+    );
 
-  always_comb begin
-    logic inf_times_zero, prod_inf;
-    op_a = unpack(m1_i, ctl_i.fmt_m1);
-    op_b = unpack(m2_i, ctl_i.fmt_m2);
-    op_c = addend_raw;
-    if (ctl_i.sel_m2 == FSRC_CONST) begin
-      op_b = '0;
-      op_b.sig = P'(1) << (P - 1);
-    end
-
-    // A widened addend that is subnormal in its own format is normal in the
-    // destination format. It is normalized here, because the addend-anchored
-    // case below relies on a full-precision addend.
-    addend_norm = (ctl_i.fmt_add != ctl_i.fmt_dst) && !op_c.sig[P-1] && !op_c.zero;
-    if (addend_norm) begin
-      op_c.sig = op_c.sig << addend_lz;
-      op_c.exp = op_c.exp - exp_t'(addend_lz);
-    end
-
-    sign_prod = op_a.sign ^ op_b.sign ^ ctl_i.neg_prod;
-    if (ctl_i.sel_add == FSRC_CONST) begin
-      op_c = '0;
-      op_c.zero = 1'b1;
-      sign_add = sign_prod;
-    end else begin
-      sign_add = op_c.sign ^ ctl_i.neg_add;
-    end
-    eff_sub = sign_prod ^ sign_add;
-
-    // Specials
-    inf_times_zero = (op_a.infinite && op_b.zero) || (op_a.zero && op_b.infinite);
-    prod_zero = op_a.zero || op_b.zero;
-    prod_inf = (op_a.infinite || op_b.infinite) && !(op_a.nan || op_b.nan) && !prod_zero;
-    res_nan = op_a.nan || op_b.nan || op_c.nan || inf_times_zero ||
-        (prod_inf && op_c.infinite && eff_sub);
-    invalid = op_a.snan || op_b.snan || op_c.snan || inf_times_zero ||
-        (prod_inf && op_c.infinite && eff_sub);
-    res_inf = !res_nan && (prod_inf || op_c.infinite);
-    inf_sign = prod_inf ? sign_prod : sign_add;
-
-    // Addend placement against the product. An addend more than P+3 bits
-    // above the product goes to the top of the window and the product stays
-    // where it is, because below the addend's round bit it only acts as a
-    // sticky bit. A zero product takes the same path.
-    exp_prod = op_a.exp + op_b.exp;
-    exp_diff = op_c.exp - exp_prod;
-    addend_off = 1'b0;
-    exp_ref = exp_prod;
-    shamt = '0;
-    if (op_c.zero) begin
-      addend_off = 1'b1;
-    end else if (prod_zero || exp_diff >= exp_t'(P + 3)) begin
-      exp_ref = op_c.exp - exp_t'(P + 3);
-    end else if (exp_diff <= -exp_t'(2 * P + 1)) begin
-      shamt = ShW'(W);
-    end else begin
-      shamt = ShW'(exp_t'(P + 3) - exp_diff);
-    end
-
+    assign sig_c[elem] = 53'(front_sig_c);
+    assign shamt[elem] = ShiftW'(front_shamt);
+    assign tz[elem] = 6'(front_tz);
   end
 
-  // Addend bits that fall below the window only make a sticky bit
-  logic [P-1:0] addend_rev;
-  logic         addend_empty;
-
-  always_comb begin
-    for (int i = 0; i < P; i++) begin
-      addend_rev[i] = addend_raw.sig[P-1-i];
-    end
-  end
-
-  mvu_fma_lzc #(
-      .WIDTH(P)
-  ) u_tz (
-      .data_i (addend_rev),
-      .count_o(addend_tz),
-      .empty_o(addend_empty)
-  );
-
-  logic [2:0][PW-1:0] s1_rows_q;
-  logic [P-1:0] s1_sig_c_q;
-  logic [ShW-1:0] s1_shamt_q;
-  logic [TzW-1:0] s1_tz_q;
-  logic s1_addend_off_q, s1_sign_prod_q, s1_eff_sub_q;
-  logic s1_nan_q, s1_inf_q, s1_inf_sign_q, s1_invalid_q, s1_both_zero_q;
-  exp_t  s1_exp_ref_q;
-  vsew_e s1_fmt_q;
-  frm_e  s1_rm_q;
+  logic [1:0][105:0] s1_rows_q;
+  logic [1:0] s1_mode_q;
+  frm_e s1_rm_q;
 
   always_ff @(posedge clk_i) begin
     s1_rows_q <= prod_rows_i;
-    s1_sig_c_q <= op_c.sig;
-    s1_shamt_q <= shamt;
-    s1_tz_q <= addend_norm ? addend_tz + TzW'(addend_lz) : addend_tz;
-    s1_addend_off_q <= addend_off;
-    s1_sign_prod_q <= sign_prod;
-    s1_eff_sub_q <= eff_sub;
-    s1_nan_q <= res_nan;
-    s1_inf_q <= res_inf;
-    s1_inf_sign_q <= inf_sign;
-    s1_invalid_q <= invalid;
-    s1_both_zero_q <= prod_zero && op_c.zero;
-    s1_exp_ref_q <= exp_ref;
-    s1_fmt_q <= ctl_i.fmt_dst;
-    s1_rm_q <= ctl_i.rm;
+    s1_mode_q <= mode_from(ctl_i.fmt_dst);
+    s1_rm_q   <= ctl_i.rm;
   end
 
-  // Stage 2: align the addend and merge it into the product rows
+  // Stage 2: align the addends and merge them into the product rows
 
-  logic [W-1:0] addend_aligned;
-  logic addend_sticky;
-  logic [4:0][TW-1:0] merge_rows;
-  logic [1:0][TW-1:0] sum_rows;
+  logic [NumElems-1:0][FrameW-1:0] addend_part;
+  logic [NumElems-1:0][1:0][FrameW-1:0] prod_part;
+  logic [NumElems-1:0] addend_sticky;
+  logic [NumElems-1:0] elem_on;
+
+  for (genvar elem = 0; elem < NumElems; elem++) begin : g_place
+    localparam int unsigned P = prec_of(elem);
+    localparam int unsigned Base = base_of(elem);
+    localparam int unsigned ProdLow = (elem == 2) ? 58 : (elem > 2) ? 28 * (elem - 3) : 0;
+
+    assign elem_on[elem] = (s1_mode_q == 2'(mode_of(elem)));
+    assign addend_part[elem] = FrameW'(sig_c[elem][P-1:0]) << (Base + 2 * P + 4);
+    for (genvar row = 0; row < 2; row++) begin : g_row
+      assign prod_part[elem][row] = FrameW'(s1_rows_q[row][ProdLow+:2*P]) << (Base + 2);
+    end
+
+    // Addend bits shifted below the window only make a sticky bit
+    assign addend_sticky[elem] = !s1_elem[elem].addend_off &&
+        (shamt[elem] > ShiftW'(2 * P + 4)) &&
+        ((ShiftW + 1)'(tz[elem]) < (ShiftW + 1)'(shamt[elem]) - (ShiftW + 1)'(2 * P + 4));
+  end
+
+  logic [FrameW-1:0] addend_aligned;
+  logic [FrameW-1:0] addend_row;
+  logic [1:0][FrameW-1:0] prod_placed;
+  logic [FrameW-1:0] section_mask;
+  logic [1:0][FrameW-1:0] sum_rows;
+
+  logic [FrameW-1:0] addend_placed;
 
   always_comb begin
-    addend_aligned = s1_addend_off_q ? '0 : ({s1_sig_c_q, (2 * P + 4)'(0)} >> s1_shamt_q);
-    addend_sticky = !s1_addend_off_q && (s1_shamt_q > ShW'(2 * P + 4)) &&
-        ((ShW + 1)'(s1_tz_q) < (ShW + 1)'(s1_shamt_q) - (ShW + 1)'(2 * P + 4));
-    for (int row = 0; row < 3; row++) begin
-      merge_rows[row] = TW'(s1_rows_q[row]) << 2;
+    logic [FrameW-1:0] level;
+
+    level = '0;
+    prod_placed = '0;
+    for (int elem = 0; elem < NumElems; elem++) begin
+      if (elem_on[elem]) begin
+        level |= addend_part[elem];
+        prod_placed[0] |= prod_part[elem][0];
+        prod_placed[1] |= prod_part[elem][1];
+      end
     end
-    merge_rows[3] = s1_eff_sub_q ? ~TW'(addend_aligned) : TW'(addend_aligned);
-    merge_rows[4] = TW'(s1_eff_sub_q && !addend_sticky);
+
+    addend_placed = level;
   end
 
-  mvu_fma_csa #(
-      .WIDTH   (TW),
-      .ROWS_IN (5),
-      .ROWS_OUT(2)
-  ) u_tree_lower (
-      .rows_i(merge_rows),
-      .rows_o(sum_rows)
-  );
+  // Right shift within each section
+  logic [ShiftW:0][FrameW-1:0] align_level;
+  assign align_level[0] = addend_placed;
 
-  logic [1:0][TW-1:0] s2_rows_q;
-  logic s2_sticky_q, s2_sign_prod_q, s2_eff_sub_q;
-  logic s2_nan_q, s2_inf_q, s2_inf_sign_q, s2_invalid_q, s2_both_zero_q;
-  exp_t  s2_exp_ref_q;
-  vsew_e s2_fmt_q;
-  frm_e  s2_rm_q;
+  for (genvar step = 0; step < ShiftW; step++) begin : g_align
+    for (genvar index = 0; index < FrameW; index++) begin : g_bit
+      logic take, in_section;
+      always_comb begin
+        int unsigned elem;
+        take = 1'b0;
+        in_section = 1'b0;
+        for (int mode = 0; mode < NumModes; mode++) begin
+          elem = int'(ElemMap[mode][index]);
+          if (s1_mode_q == 2'(mode) && elem != NoElem) begin
+            take = shamt[elem][step];
+            in_section = index + (1 << step) < base_of(elem) + section_w(elem);
+          end
+        end
+      end
+      if (index + (1 << step) < FrameW) begin : g_source
+        assign align_level[step+1][index] = take ? in_section && align_level[step][index+(1<<step)] :
+            align_level[step][index];
+      end else begin : g_edge
+        logic unused_edge;
+        assign align_level[step+1][index] = !take && align_level[step][index];
+        assign unused_edge = in_section;
+      end
+    end
+  end
+
+  assign addend_aligned = align_level[ShiftW];
+
+  always_comb begin
+    logic [FrameW-1:0] first_row;
+    first_row = prod_placed[0];
+
+    // Invert for a subtraction; the +1 goes into a free low bit of a product row
+    for (int index = 0; index < FrameW; index++) begin
+      int unsigned elem;
+      section_mask[index] = 1'b0;
+      addend_row[index]   = 1'b0;
+      for (int mode = 0; mode < NumModes; mode++) begin
+        elem = int'(ElemMap[mode][index]);
+        if (s1_mode_q == 2'(mode) && elem != NoElem) begin
+          section_mask[index] = 1'b1;
+          addend_row[index]   = addend_aligned[index] ^ s1_elem[elem].eff_sub;
+          if (index == base_of(elem)) begin
+            first_row[index] = s1_elem[elem].eff_sub && !addend_sticky[elem];
+          end
+        end
+      end
+    end
+
+    sum_rows[0] = first_row ^ prod_placed[1] ^ addend_row;
+    sum_rows[1] = (((first_row & prod_placed[1]) | (first_row & addend_row) |
+                    (prod_placed[1] & addend_row)) << 1) & section_mask;
+  end
+
+  typedef struct packed {
+    logic           sticky;
+    logic           sign_prod;
+    logic           eff_sub;
+    logic           nan;
+    logic infinite;
+    logic           inf_sign;
+    logic           invalid;
+    logic           both_zero;
+    fma_exp_t       exp;
+  } mid_t;
+
+  logic [1:0][FrameW-1:0] s2_rows_q;
+  mid_t [NumElems-1:0] s2_elem_q;
+  logic [1:0] s2_mode_q;
+  frm_e s2_rm_q;
 
   always_ff @(posedge clk_i) begin
     s2_rows_q <= sum_rows;
-    s2_sticky_q <= addend_sticky;
-    s2_sign_prod_q <= s1_sign_prod_q;
-    s2_eff_sub_q <= s1_eff_sub_q;
-    s2_nan_q <= s1_nan_q;
-    s2_inf_q <= s1_inf_q;
-    s2_inf_sign_q <= s1_inf_sign_q;
-    s2_invalid_q <= s1_invalid_q;
-    s2_both_zero_q <= s1_both_zero_q;
-    s2_exp_ref_q <= s1_exp_ref_q;
-    s2_fmt_q <= s1_fmt_q;
-    s2_rm_q <= s1_rm_q;
+    for (int elem = 0; elem < NumElems; elem++) begin
+      s2_elem_q[elem].sticky <= addend_sticky[elem];
+      s2_elem_q[elem].sign_prod <= s1_elem[elem].sign_prod;
+      s2_elem_q[elem].eff_sub <= s1_elem[elem].eff_sub;
+      s2_elem_q[elem].nan <= s1_elem[elem].nan;
+      s2_elem_q[elem].infinite <= s1_elem[elem].infinite;
+      s2_elem_q[elem].inf_sign <= s1_elem[elem].inf_sign;
+      s2_elem_q[elem].invalid <= s1_elem[elem].invalid;
+      s2_elem_q[elem].both_zero <= s1_elem[elem].both_zero;
+      s2_elem_q[elem].exp <= s1_elem[elem].exp;
+    end
+    s2_mode_q <= s1_mode_q;
+    s2_rm_q   <= s1_rm_q;
   end
 
-  // Stage 3: carry-propagate add
+  // Stage 3: carry-propagate add. Both rows are zero in the gap bits, so no
+  // carry passes from one section into the next.
 
-  logic [TW-1:0] s3_sum_q;
-  logic s3_sticky_q, s3_sign_prod_q, s3_eff_sub_q;
-  logic s3_nan_q, s3_inf_q, s3_inf_sign_q, s3_invalid_q, s3_both_zero_q;
-  exp_t  s3_exp_ref_q;
-  vsew_e s3_fmt_q;
-  frm_e  s3_rm_q;
+  logic [FrameW-1:0] s3_sum_q;
+  mid_t [NumElems-1:0] s3_elem_q;
+  logic [1:0] s3_mode_q;
+  frm_e s3_rm_q;
 
   always_ff @(posedge clk_i) begin
-    s3_sum_q <= s2_rows_q[0] + s2_rows_q[1];
-    s3_sticky_q <= s2_sticky_q;
-    s3_sign_prod_q <= s2_sign_prod_q;
-    s3_eff_sub_q <= s2_eff_sub_q;
-    s3_nan_q <= s2_nan_q;
-    s3_inf_q <= s2_inf_q;
-    s3_inf_sign_q <= s2_inf_sign_q;
-    s3_invalid_q <= s2_invalid_q;
-    s3_both_zero_q <= s2_both_zero_q;
-    s3_exp_ref_q <= s2_exp_ref_q;
-    s3_fmt_q <= s2_fmt_q;
-    s3_rm_q <= s2_rm_q;
+    s3_sum_q  <= s2_rows_q[0] + s2_rows_q[1];
+    s3_elem_q <= s2_elem_q;
+    s3_mode_q <= s2_mode_q;
+    s3_rm_q   <= s2_rm_q;
   end
 
   // Stage 4: magnitude and sign. With an addend sticky bit the sum was taken
   // without the +1 of the negation, so the sticky stands for the fraction
   // below and a negative sum is just inverted.
 
-  logic [MW-1:0] magnitude;
-  logic sum_negative;
-  exp_t exp_base, sub_limit;
+  logic [NumElems-1:0] sum_negative;
+  logic [  FrameW-1:0] magnitude;
 
-  always_comb begin
-    logic [MW-1:0] inverted;
-    sum_negative = s3_sum_q[TW-1];
-    inverted = ~s3_sum_q[MW-1:0];
-    if (!sum_negative) begin
-      magnitude = s3_sum_q[MW-1:0];
-    end else if (s3_sticky_q) begin
-      magnitude = inverted;
-    end else begin
-      magnitude = inverted + MW'(1);
+  typedef struct packed {
+    logic           sticky;
+    logic           sign;
+    logic           zero_sign;
+    logic           nan;
+    logic infinite;
+    logic           inf_sign;
+    logic           invalid;
+    fma_exp_t       exp_base;
+    fma_exp_t       sub_limit;
+  } norm_t;
+
+  norm_t [NumElems-1:0] norm_in;
+
+  for (genvar elem = 0; elem < NumElems; elem++) begin : g_sign
+    localparam int unsigned P = prec_of(elem);
+    localparam fma_exp_t Emin = (P == 53) ? -1022 : (P == 24) ? -126 : -14;
+    mid_t state;
+
+    assign state = s3_elem_q[elem];
+    assign sum_negative[elem] = s3_sum_q[base_of(elem)+section_w(elem)-1];
+
+    always_comb begin
+      norm_in[elem].sticky = state.sticky;
+      norm_in[elem].sign = state.sign_prod ^ sum_negative[elem];
+      norm_in[elem].zero_sign = (state.both_zero && !state.eff_sub) ? state.sign_prod :
+          (s3_rm_q == FRM_RDN);
+      norm_in[elem].nan = state.nan;
+      norm_in[elem].infinite = state.infinite;
+      norm_in[elem].inf_sign = state.inf_sign;
+      norm_in[elem].invalid = state.invalid;
+      norm_in[elem].exp_base = state.exp + fma_exp_t'(P + 4);
+      norm_in[elem].sub_limit = state.exp + fma_exp_t'(P + 4) - Emin;
     end
-    exp_base  = s3_exp_ref_q + exp_t'(P + 4);
-    sub_limit = exp_base - emin_of(s3_fmt_q);
   end
-
-  logic [MW-1:0] s4_mag_q;
-  logic s4_sticky_q, s4_sign_q, s4_zero_sign_q;
-  logic s4_nan_q, s4_inf_q, s4_inf_sign_q, s4_invalid_q;
-  exp_t s4_exp_base_q, s4_sub_limit_q;
-  vsew_e s4_fmt_q;
-  frm_e  s4_rm_q;
-
-  always_ff @(posedge clk_i) begin
-    s4_mag_q <= magnitude;
-    s4_sticky_q <= s3_sticky_q;
-    s4_sign_q <= s3_sign_prod_q ^ sum_negative;
-    s4_zero_sign_q <= (s3_both_zero_q && !s3_eff_sub_q) ? s3_sign_prod_q : (s3_rm_q == FRM_RDN);
-    s4_nan_q <= s3_nan_q;
-    s4_inf_q <= s3_inf_q;
-    s4_inf_sign_q <= s3_inf_sign_q;
-    s4_invalid_q <= s3_invalid_q;
-    s4_exp_base_q <= exp_base;
-    s4_sub_limit_q <= sub_limit;
-    s4_fmt_q <= s3_fmt_q;
-    s4_rm_q <= s3_rm_q;
-  end
-
-  // Stage 5: normalize, stopping at the destination's emin
-
-  logic [LzW-1:0] lead_zeros;
-  logic mag_empty;
-  logic [MW-1:0] normalized;
-  logic norm_sticky, exact_zero;
-  exp_t exp_top;
-
-  mvu_fma_lzc #(
-      .WIDTH(MW)
-  ) u_lzc (
-      .data_i (s4_mag_q),
-      .count_o(lead_zeros),
-      .empty_o(mag_empty)
-  );
 
   always_comb begin
-    logic [LzW-1:0] shift;
-    shift = '0;
-    normalized = '0;
-    norm_sticky = s4_sticky_q;
-    exp_top = s4_exp_base_q;
-    exact_zero = mag_empty && !s4_sticky_q;
-    if (s4_sub_limit_q < 0) begin
-      // Below half the smallest subnormal, so only a sticky bit is left
-      norm_sticky = s4_sticky_q || !mag_empty;
-    end else begin
-      if (exp_t'(lead_zeros) <= s4_sub_limit_q) begin
-        shift = lead_zeros;
-      end else begin
-        shift = LzW'(s4_sub_limit_q);
+    logic [FrameW-1:0] keep, invert, increment;
+    for (int index = 0; index < FrameW; index++) begin
+      int unsigned elem;
+      keep[index] = 1'b0;
+      invert[index] = 1'b0;
+      increment[index] = 1'b0;
+      for (int mode = 0; mode < NumModes; mode++) begin
+        elem = int'(ElemMap[mode][index]);
+        if (s3_mode_q == 2'(mode) && elem != NoElem && index < base_of(
+                elem
+            ) + section_w(
+                elem
+            ) - 1) begin
+          keep[index] = 1'b1;
+          invert[index] = sum_negative[elem];
+          increment[index] = (index == base_of(elem)) && sum_negative[elem] &&
+              !s3_elem_q[elem].sticky;
+        end
       end
-      normalized = s4_mag_q << shift;
-      exp_top = s4_exp_base_q - exp_t'(shift);
+    end
+    magnitude = (((s3_sum_q & keep) ^ invert) + increment) & keep;
+  end
+
+  logic [FrameW-1:0] s4_mag_q;
+  norm_t [NumElems-1:0] s4_elem_q;
+  logic [1:0] s4_mode_q;
+  frm_e s4_rm_q;
+
+  always_ff @(posedge clk_i) begin
+    s4_mag_q  <= magnitude;
+    s4_elem_q <= norm_in;
+    s4_mode_q <= s3_mode_q;
+    s4_rm_q   <= s3_rm_q;
+  end
+
+  // Stage 5: normalize each section, stopping at the element's emin
+
+  logic [NumElems-1:0][ShiftW-1:0] norm_shift;
+  logic [NumElems-1:0] below_range;
+  logic [NumElems-1:0] mag_empty;
+
+  for (genvar elem = 0; elem < NumElems; elem++) begin : g_count
+    localparam int unsigned MagW = section_w(elem) - 1;
+    localparam int unsigned LzW = $clog2(MagW + 1);
+
+    logic [LzW-1:0] lead_zeros;
+    norm_t state;
+
+    assign state = s4_elem_q[elem];
+
+    mvu_lzc #(
+        .WIDTH(MagW)
+    ) u_lzc (
+        .data_i (s4_mag_q[base_of(elem)+:MagW]),
+        .count_o(lead_zeros),
+        .empty_o(mag_empty[elem])
+    );
+
+    logic unused_state;
+    assign unused_state = ^{state.sticky, state.sign, state.zero_sign, state.nan, state.infinite,
+                            state.inf_sign, state.invalid, state.exp_base};
+
+    // Below half the smallest subnormal only a sticky bit is left
+    assign below_range[elem] = state.sub_limit < 0;
+    assign norm_shift[elem] = (fma_exp_t'(lead_zeros) <= state.sub_limit) ?
+        ShiftW'(lead_zeros) : ShiftW'(state.sub_limit);
+  end
+
+  logic [ShiftW:0][FrameW-1:0] norm_level;
+  logic [FrameW-1:0] normalized;
+  assign norm_level[0] = s4_mag_q;
+
+  for (genvar step = 0; step < ShiftW; step++) begin : g_norm
+    for (genvar index = 0; index < FrameW; index++) begin : g_bit
+      logic take, in_section;
+      always_comb begin
+        int unsigned elem;
+        take = 1'b0;
+        in_section = 1'b0;
+        for (int mode = 0; mode < NumModes; mode++) begin
+          elem = int'(ElemMap[mode][index]);
+          if (s4_mode_q == 2'(mode) && elem != NoElem) begin
+            take = norm_shift[elem][step];
+            in_section = index >= base_of(elem) + (1 << step);
+          end
+        end
+      end
+      if (index >= (1 << step)) begin : g_source
+        assign norm_level[step+1][index] = take ? in_section && norm_level[step][index-(1<<step)] :
+            norm_level[step][index];
+      end else begin : g_edge
+        logic unused_edge;
+        assign norm_level[step+1][index] = !take && norm_level[step][index];
+        assign unused_edge = in_section;
+      end
     end
   end
 
-  logic [TopW-1:0] s5_top_q;
-  logic s5_sticky_q, s5_sign_q, s5_zero_q, s5_zero_sign_q;
-  logic s5_nan_q, s5_inf_q, s5_inf_sign_q, s5_invalid_q;
-  exp_t  s5_exp_q;
-  vsew_e s5_fmt_q;
-  frm_e  s5_rm_q;
+  assign normalized = norm_level[ShiftW];
 
-  always_ff @(posedge clk_i) begin
-    s5_top_q <= normalized[MW-1-:TopW];
-    s5_sticky_q <= norm_sticky || (normalized[MW-TopW-1:0] != '0);
-    s5_sign_q <= s4_sign_q;
-    s5_zero_q <= exact_zero;
-    s5_zero_sign_q <= s4_zero_sign_q;
-    s5_nan_q <= s4_nan_q;
-    s5_inf_q <= s4_inf_q;
-    s5_inf_sign_q <= s4_inf_sign_q;
-    s5_invalid_q <= s4_invalid_q;
-    s5_exp_q <= exp_top;
-    s5_fmt_q <= s4_fmt_q;
-    s5_rm_q <= s4_rm_q;
+  typedef struct packed {
+    logic           sticky;
+    logic           sign;
+    logic           zero;
+    logic           zero_sign;
+    logic           nan;
+    logic infinite;
+    logic           inf_sign;
+    logic           invalid;
+    fma_exp_t       exp;
+  } round_t;
+
+  logic [NumElems-1:0][55:0] s5_top_q;
+  round_t [NumElems-1:0] s5_elem_q;
+  logic [1:0] s5_mode_q;
+  frm_e s5_rm_q;
+
+  for (genvar elem = 0; elem < NumElems; elem++) begin : g_top
+    localparam int unsigned MagW = section_w(elem) - 1;
+    localparam int unsigned TopW = prec_of(elem) + 3;
+    localparam int unsigned Base = base_of(elem);
+
+    norm_t state;
+    logic  unused_limit;
+    assign state = s4_elem_q[elem];
+    assign unused_limit = ^state.sub_limit;
+
+    always_ff @(posedge clk_i) begin
+      if (below_range[elem]) begin
+        s5_top_q[elem] <= '0;
+        s5_elem_q[elem].sticky <= state.sticky || !mag_empty[elem];
+        s5_elem_q[elem].exp <= state.exp_base;
+      end else begin
+        s5_top_q[elem] <= 56'(normalized[Base+MagW-1-:TopW]);
+        s5_elem_q[elem].sticky <= state.sticky || (normalized[Base+:MagW-TopW] != '0);
+        s5_elem_q[elem].exp <= state.exp_base - fma_exp_t'(norm_shift[elem]);
+      end
+      s5_elem_q[elem].sign <= state.sign;
+      s5_elem_q[elem].zero <= mag_empty[elem] && !state.sticky;
+      s5_elem_q[elem].zero_sign <= state.zero_sign;
+      s5_elem_q[elem].nan <= state.nan;
+      s5_elem_q[elem].infinite <= state.infinite;
+      s5_elem_q[elem].inf_sign <= state.inf_sign;
+      s5_elem_q[elem].invalid <= state.invalid;
+    end
   end
 
-  // Stage 6: round and pack, one block per format the core serves
+  always_ff @(posedge clk_i) begin
+    s5_mode_q <= s4_mode_q;
+    s5_rm_q   <= s4_rm_q;
+  end
 
-  logic [NumFmt-1:0][63:0] fmt_result;
-  logic [NumFmt-1:0][ 4:0] fmt_flags;
+  // Stage 6: round and pack each element in its own format
 
-  for (genvar f = 0; f < NumFmt; f++) begin : g_fmt
-    localparam int unsigned Prec = (f == 0) ? 11 : (f == 1) ? 24 : 53;
-    localparam int unsigned ExpBits = (f == 0) ? 5 : (f == 1) ? 8 : 11;
+  logic [NumElems-1:0][63:0] elem_result;
+  logic [NumElems-1:0][ 4:0] elem_flags;
+
+  for (genvar elem = 0; elem < NumElems; elem++) begin : g_round
+    localparam int unsigned Prec = prec_of(elem);
+    localparam int unsigned TopW = Prec + 3;
+    localparam int unsigned ExpBits = (Prec == 53) ? 11 : (Prec == 24) ? 8 : 5;
     localparam int unsigned Width = 1 + ExpBits + Prec - 1;
-    localparam vsew_e Fmt = (f == 0) ? SEW_16 : (f == 1) ? SEW_32 : SEW_64;
+    localparam int unsigned EW = $bits(fma_exp_t);
+    localparam fma_exp_t Emin = (Prec == 53) ? -1022 : (Prec == 24) ? -126 : -14;
+
+    round_t state;
+    logic [TopW-1:0] top;
+    frm_e rm;
+
+    assign state = s5_elem_q[elem];
+    assign top = s5_top_q[elem][TopW-1:0];
+    assign rm = s5_rm_q;
 
     always_comb begin
       logic [Prec-1:0] mant;
       logic guard, guard_fine, sticky_fine, sticky, inexact, up, up_fine;
       logic overflow, tiny, to_inf;
-      exp_t exp_field;
+      fma_exp_t exp_field;
       logic [EW+Prec-2:0] rounded;
       logic [Width-1:0] packed_value;
 
-      mant = s5_top_q[TopW-1-:Prec];
-      guard = s5_top_q[TopW-1-Prec];
-      guard_fine = s5_top_q[TopW-2-Prec];
-      sticky_fine = s5_sticky_q || (s5_top_q[TopW-3-Prec:0] != '0);
+      mant = top[TopW-1-:Prec];
+      guard = top[2];
+      guard_fine = top[1];
+      sticky_fine = state.sticky || top[0];
       sticky = guard_fine || sticky_fine;
       inexact = guard || sticky;
-      up = round_up(s5_rm_q, s5_sign_q, mant[0], guard, sticky);
-      up_fine = round_up(s5_rm_q, s5_sign_q, guard, guard_fine, sticky_fine);
+      up = round_up(rm, state.sign, mant[0], guard, sticky);
+      up_fine = round_up(rm, state.sign, guard, guard_fine, sticky_fine);
 
-      exp_field = mant[Prec-1] ? s5_exp_q - emin_of(Fmt) + exp_t'(1) : '0;
+      exp_field = mant[Prec-1] ? state.exp - Emin + fma_exp_t'(1) : '0;
       rounded = {exp_field, mant[Prec-2:0]} + (EW + Prec - 1)'(up);
-      overflow = $signed(rounded[EW+Prec-2:Prec-1]) >= exp_t'((1 << ExpBits) - 1);
+      overflow = $signed(rounded[EW+Prec-2:Prec-1]) >= fma_exp_t'((1 << ExpBits) - 1);
       tiny = !mant[Prec-1] && !((&{mant[Prec-2:0], guard}) && up_fine);
-      to_inf = (s5_rm_q == FRM_RNE) || (s5_rm_q == FRM_RMM) ||
-          ((s5_rm_q == FRM_RDN) && s5_sign_q) || ((s5_rm_q == FRM_RUP) && !s5_sign_q);
+      to_inf = (rm == FRM_RNE) || (rm == FRM_RMM) || ((rm == FRM_RDN) && state.sign) ||
+          ((rm == FRM_RUP) && !state.sign);
 
-      fmt_flags[f] = '0;
-      if (s5_nan_q) begin
+      elem_flags[elem] = '0;
+      if (state.nan) begin
         packed_value = {1'b0, {ExpBits{1'b1}}, 1'b1, (Prec - 2)'(0)};
-        fmt_flags[f][FlagNv] = s5_invalid_q;
-      end else if (s5_inf_q) begin
-        packed_value = {s5_inf_sign_q, {ExpBits{1'b1}}, (Prec - 1)'(0)};
-      end else if (s5_zero_q) begin
-        packed_value = {s5_zero_sign_q, (Width - 1)'(0)};
+        elem_flags[elem][FlagNv] = state.invalid;
+      end else if (state.infinite) begin
+        packed_value = {state.inf_sign, {ExpBits{1'b1}}, (Prec - 1)'(0)};
+      end else if (state.zero) begin
+        packed_value = {state.zero_sign, (Width - 1)'(0)};
       end else if (overflow) begin
-        packed_value = to_inf ? {s5_sign_q, {ExpBits{1'b1}}, (Prec - 1)'(0)} :
-            {s5_sign_q, {(ExpBits - 1) {1'b1}}, 1'b0, {(Prec - 1) {1'b1}}};
-        fmt_flags[f][FlagOf] = 1'b1;
-        fmt_flags[f][FlagNx] = 1'b1;
+        packed_value = to_inf ? {state.sign, {ExpBits{1'b1}}, (Prec - 1)'(0)} :
+            {state.sign, {(ExpBits - 1) {1'b1}}, 1'b0, {(Prec - 1) {1'b1}}};
+        elem_flags[elem][FlagOf] = 1'b1;
+        elem_flags[elem][FlagNx] = 1'b1;
       end else begin
-        packed_value = {s5_sign_q, rounded[ExpBits+Prec-2:0]};
-        fmt_flags[f][FlagUf] = tiny && inexact;
-        fmt_flags[f][FlagNx] = inexact;
+        packed_value = {state.sign, rounded[ExpBits+Prec-2:0]};
+        elem_flags[elem][FlagUf] = tiny && inexact;
+        elem_flags[elem][FlagNx] = inexact;
       end
-      fmt_result[f] = 64'(packed_value);
-    end
-  end
-
-  logic [63:0] result;
-  logic [ 4:0] flags;
-
-  always_comb begin
-    result = fmt_result[0];
-    flags  = fmt_flags[0];
-    if (NumFmt > 1 && s5_fmt_q == SEW_32) begin
-      result = fmt_result[NumFmt>1?1 : 0];
-      flags  = fmt_flags[NumFmt>1?1 : 0];
-    end
-    if (NumFmt > 2 && s5_fmt_q == SEW_64) begin
-      result = fmt_result[NumFmt>2?2 : 0];
-      flags  = fmt_flags[NumFmt>2?2 : 0];
+      elem_result[elem] = 64'(packed_value);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    result_o <= result;
-    flags_o  <= flags;
+    flags_o <= '0;
+    unique case (s5_mode_q)
+      Mode16: begin
+        result_o <= {
+          elem_result[6][15:0], elem_result[5][15:0], elem_result[4][15:0], elem_result[3][15:0]
+        };
+        for (int slot = 0; slot < 4; slot++) begin
+          flags_o[slot] <= elem_flags[3+slot];
+        end
+      end
+      Mode32: begin
+        result_o   <= {elem_result[2][31:0], elem_result[1][31:0]};
+        flags_o[0] <= elem_flags[1];
+        flags_o[1] <= elem_flags[2];
+      end
+      default: begin
+        result_o   <= elem_result[0];
+        flags_o[0] <= elem_flags[0];
+      end
+    endcase
   end
 
-  // The lane routes the first multiplicand itself
-  logic unused_bits;
-  assign unused_bits = ^{addend_empty, addend_raw_empty, ctl_i.sel_m1, op_a.sig, op_b.sig};
+  // The top frame bit is the FP64 sign position, which the magnitude clears
+  logic unused_top;
+  assign unused_top = normalized[FrameW-1];
 
-  `MVU_ASSERT_INIT(PrecisionKnown, P == 53 || P == 24 || P == 11)
+  `MVU_ASSERT_INIT(SectionsFit, base_of(6) + section_w(6) <= FrameW)
 
 endmodule

@@ -1,12 +1,17 @@
 // Carry-save reduction of ROWS_IN rows to ROWS_OUT rows by levels of 3:2
-// counters, each level taking the rows in groups of three
+// counters, each level taking the rows in groups of three. Input row r is
+// ROW_W bits wide and is placed at bit r * ROW_STEP of the WIDTH-bit frame.
+// The placement is done here rather than by the caller because synthesis
+// keeps this module apart, and only zeros known inside it are optimized away.
 module mvu_fma_csa #(
-  parameter int unsigned WIDTH = 8,
-  parameter int unsigned ROWS_IN = 3,
-  parameter int unsigned ROWS_OUT = 2
+    parameter int unsigned WIDTH = 8,
+    parameter int unsigned ROWS_IN = 3,
+    parameter int unsigned ROWS_OUT = 2,
+    parameter int unsigned ROW_W = WIDTH,
+    parameter int unsigned ROW_STEP = 0
 ) (
-  input  logic [ ROWS_IN-1:0][WIDTH-1:0] rows_i,
-  output logic [ROWS_OUT-1:0][WIDTH-1:0] rows_o
+    input  logic [ ROWS_IN-1:0][ROW_W-1:0] rows_i,
+    output logic [ROWS_OUT-1:0][WIDTH-1:0] rows_o
 );
 
   function automatic int unsigned rows_at(input int unsigned level);
@@ -37,7 +42,7 @@ module mvu_fma_csa #(
   logic [WIDTH-1:0] level_rows[Levels+1][ROWS_IN]  /* verilator split_var */;
 
   for (genvar r = 0; r < ROWS_IN; r++) begin : g_input
-    assign level_rows[0][r] = rows_i[r];
+    assign level_rows[0][r] = WIDTH'(rows_i[r]) << (r * ROW_STEP);
   end
 
   for (genvar l = 0; l < Levels; l++) begin : g_level

@@ -2,28 +2,20 @@
 // A single 53 x 53 multiplier array serves every format. Narrower
 // significands sit in separate blocks of both inputs, partial products
 // across blocks are masked off, and each product lands in its own field of
-// the carry-save rows. Element 0 of every format then runs on the 53-bit
-// core, the second FP32 element and FP16 element 2 on the 24-bit core, and
-// FP16 elements 1 and 3 on two 11-bit cores.
+// the two carry-save rows, which the segmented core picks up per element.
 module mvu_fma_lane
   import mvu_pkg::*;
   import mvu_fma_pkg::*;
 (
-  input  logic                 clk_i,
-  input  fma_ctl_t             ctl_i,
-  input  logic     [63:0]      a_i,
-  input  logic     [63:0]      b_i,
-  input  logic     [63:0]      c_i,
-  input  vsew_e                fmt_out_i,
-  output logic     [63:0]      result_o,
-  output logic     [ 3:0][4:0] flags_o
+    input  logic                 clk_i,
+    input  fma_ctl_t             ctl_i,
+    input  logic     [63:0]      a_i,
+    input  logic     [63:0]      b_i,
+    input  logic     [63:0]      c_i,
+    output logic     [63:0]      result_o,
+    output logic     [ 3:0][4:0] flags_o
 );
 
-  localparam int unsigned NumCores = 4;
-  localparam int unsigned Core64 = 0;
-  localparam int unsigned Core32 = 1;
-  localparam int unsigned Core16Low = 2;
-  localparam int unsigned Core16High = 3;
   localparam int unsigned MulW = 53;
   localparam int unsigned ProdW = 2 * MulW;
 
@@ -74,27 +66,6 @@ module mvu_fma_lane
       default: return {raw[62:52] != '0, raw[51:0]};
     endcase
   endfunction
-
-  // Core operands
-
-  logic [NumCores-1:0][63:0] core_m1;
-  logic [NumCores-1:0][63:0] core_m2;
-  logic [NumCores-1:0][63:0] core_add;
-
-  always_comb begin
-    int unsigned elem;
-    for (int core = 0; core < NumCores; core++) begin
-      unique case (core)
-        Core64:    elem = 0;
-        Core32:    elem = (ctl_i.fmt_dst == SEW_16) ? 2 : 1;
-        Core16Low: elem = 1;
-        default:   elem = 3;
-      endcase
-      core_m1[core]  = slot_of(pick(ctl_i.sel_m1, a_i, b_i, c_i), ctl_i.fmt_dst, elem);
-      core_m2[core]  = slot_of(pick(ctl_i.sel_m2, a_i, b_i, c_i), ctl_i.fmt_dst, elem);
-      core_add[core] = slot_of(pick(ctl_i.sel_add, a_i, b_i, c_i), ctl_i.fmt_dst, elem);
-    end
-  end
 
   // Multiplier inputs, one block per element
 
@@ -147,134 +118,35 @@ module mvu_fma_lane
   assign unused_signs = ^{raw_x[0][63], raw_x[1][63], raw_x[2][63], raw_x[3][63], raw_y[0][63],
                           raw_y[1][63], raw_y[2][63], raw_y[3][63]};
 
-  logic [MulW-1:0][ProdW-1:0] pp_rows;
-  logic [     2:0][ProdW-1:0] tree_rows;
+  logic [MulW-1:0][ MulW-1:0] pp_rows;
+  logic [     1:0][ProdW-1:0] tree_rows;
 
   always_comb begin
     for (int row = 0; row < MulW; row++) begin
-      pp_rows[row] = mul_y[row] ? (ProdW'(mul_x & block_mask[row]) << row) : '0;
+      pp_rows[row] = mul_y[row] ? (mul_x & block_mask[row]) : '0;
     end
   end
 
   mvu_fma_csa #(
       .WIDTH   (ProdW),
       .ROWS_IN (MulW),
-      .ROWS_OUT(3)
+      .ROWS_OUT(2),
+      .ROW_W   (MulW),
+      .ROW_STEP(1)
   ) u_tree (
       .rows_i(pp_rows),
       .rows_o(tree_rows)
   );
 
-  // Product fields into each core's frame
-  logic [2:0][105:0] rows64;
-  logic [2:0][ 47:0] rows32;
-  logic [2:0][ 21:0] rows16_low;
-  logic [2:0][ 21:0] rows16_high;
-
-  always_comb begin
-    for (int row = 0; row < 3; row++) begin
-      unique case (ctl_i.fmt_dst)
-        SEW_16: begin
-          rows64[row] = {tree_rows[row][21:0], 84'b0};
-          rows32[row] = {tree_rows[row][2*2*Fp16Stride+:22], 26'b0};
-        end
-        SEW_32: begin
-          rows64[row] = {tree_rows[row][47:0], 58'b0};
-          rows32[row] = tree_rows[row][2*Fp32Second+:48];
-        end
-        default: begin
-          rows64[row] = tree_rows[row];
-          rows32[row] = '0;
-        end
-      endcase
-      rows16_low[row]  = tree_rows[row][2*Fp16Stride+:22];
-      rows16_high[row] = tree_rows[row][2*3*Fp16Stride+:22];
-    end
-  end
-
-  // Cores
-
-  logic [NumCores-1:0][63:0] core_result;
-  logic [NumCores-1:0][ 4:0] core_flags;
-
-  mvu_fma_core #(
-      .P(53)
-  ) u_core64 (
+  mvu_fma_core u_core (
       .clk_i      (clk_i),
       .ctl_i      (ctl_i),
-      .m1_i       (core_m1[Core64]),
-      .m2_i       (core_m2[Core64]),
-      .add_i      (core_add[Core64]),
-      .prod_rows_i(rows64),
-      .result_o   (core_result[Core64]),
-      .flags_o    (core_flags[Core64])
+      .m1_i       (pick(ctl_i.sel_m1, a_i, b_i, c_i)),
+      .m2_i       (pick(ctl_i.sel_m2, a_i, b_i, c_i)),
+      .add_i      (pick(ctl_i.sel_add, a_i, b_i, c_i)),
+      .prod_rows_i(tree_rows),
+      .result_o   (result_o),
+      .flags_o    (flags_o)
   );
-
-  mvu_fma_core #(
-      .P(24)
-  ) u_core32 (
-      .clk_i      (clk_i),
-      .ctl_i      (ctl_i),
-      .m1_i       (core_m1[Core32]),
-      .m2_i       (core_m2[Core32]),
-      .add_i      (core_add[Core32]),
-      .prod_rows_i(rows32),
-      .result_o   (core_result[Core32]),
-      .flags_o    (core_flags[Core32])
-  );
-
-  mvu_fma_core #(
-      .P(11)
-  ) u_core16_low (
-      .clk_i      (clk_i),
-      .ctl_i      (ctl_i),
-      .m1_i       (core_m1[Core16Low]),
-      .m2_i       (core_m2[Core16Low]),
-      .add_i      (core_add[Core16Low]),
-      .prod_rows_i(rows16_low),
-      .result_o   (core_result[Core16Low]),
-      .flags_o    (core_flags[Core16Low])
-  );
-
-  mvu_fma_core #(
-      .P(11)
-  ) u_core16_high (
-      .clk_i      (clk_i),
-      .ctl_i      (ctl_i),
-      .m1_i       (core_m1[Core16High]),
-      .m2_i       (core_m2[Core16High]),
-      .add_i      (core_add[Core16High]),
-      .prod_rows_i(rows16_high),
-      .result_o   (core_result[Core16High]),
-      .flags_o    (core_flags[Core16High])
-  );
-
-  // Results back into element slots
-  always_comb begin
-    flags_o = '0;
-    unique case (fmt_out_i)
-      SEW_16: begin
-        result_o = {
-          core_result[Core16High][15:0],
-          core_result[Core32][15:0],
-          core_result[Core16Low][15:0],
-          core_result[Core64][15:0]
-        };
-        flags_o[0] = core_flags[Core64];
-        flags_o[1] = core_flags[Core16Low];
-        flags_o[2] = core_flags[Core32];
-        flags_o[3] = core_flags[Core16High];
-      end
-      SEW_32: begin
-        result_o   = {core_result[Core32][31:0], core_result[Core64][31:0]};
-        flags_o[0] = core_flags[Core64];
-        flags_o[1] = core_flags[Core32];
-      end
-      default: begin
-        result_o   = core_result[Core64];
-        flags_o[0] = core_flags[Core64];
-      end
-    endcase
-  end
 
 endmodule

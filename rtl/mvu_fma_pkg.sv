@@ -24,6 +24,22 @@ package mvu_fma_pkg;
     frm_e     rm;
   } fma_ctl_t;
 
+  // Exponents in the datapath, unbiased with room for products and shifts
+  typedef logic signed [13:0] fma_exp_t;
+
+  // One element's state after the first stage
+  typedef struct packed {
+    logic           addend_off;
+    logic           sign_prod;
+    logic           eff_sub;
+    logic           nan;
+    logic infinite;
+    logic           inf_sign;
+    logic           invalid;
+    logic           both_zero;
+    fma_exp_t       exp;
+  } fma_elem_t;
+
   // Write-back buffer entry without its data
   typedef struct packed {
     logic                   write;

@@ -27,8 +27,8 @@ rtl/mvu_imul_tree.sv
 rtl/mvu_imul_lane.sv
 rtl/mvu_imul_div.sv
 rtl/mvu_imul.sv
-rtl/mvu_fma_lzc.sv
 rtl/mvu_fma_csa.sv
+rtl/mvu_fma_front.sv
 rtl/mvu_fma_core.sv
 rtl/mvu_fma_lane.sv
 rtl/mvu_fma_wb.sv
