@@ -27,7 +27,8 @@ pick() {
   done
 }
 
-next_id=$(( $(grep -c -v '^#' "$table" 2>/dev/null || true) + 1 ))
+# Ids continue after the highest one, because rows whose line is gone leave the table
+next_id=$(( $(grep -v '^#' "$table" 2>/dev/null | cut -f1 | tr -d M | sed 's/^0*//' | sort -n | tail -1) + 1 ))
 for kind in control data; do
   want=$half; [ "$kind" = data ] && want=$((count - half))
   taken=0

@@ -1576,6 +1576,26 @@ module tb_lsu;
         wait_reset_program(20000);
         return;
       end
+      "reset_page0": begin
+        // The first access after a reset is on virtual page 0, which a page
+        // register cleared by the reset must not appear to hold already
+        insn_t insn;
+        map4k[0] = '{64'h80123, TLB_OK};
+        insn = make_insn(0, OP_NORMAL, 3, 1, 8, 64'h40, 8, 0, 1);
+        @(posedge clk);
+        #1 rst_n = 1'b0;
+        repeat (3) @(posedge clk);
+        reset_models();
+        prog.delete();
+        next_insn = 0;
+        prog.push_back(insn);
+        release_dispatch = 1;
+        @(posedge clk);
+        @(negedge clk);
+        rst_n = 1'b1;
+        wait_reset_program(20000);
+        return;
+      end
       "bandwidth": begin
         run_bandwidth();
         return;
