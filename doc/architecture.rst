@@ -80,10 +80,11 @@ Units
      - AXI master, read reorder buffer, load realignment, store data and
        strobes
 
-This build contains ``mvu_issue``, ``mvu_seq``, ``mvu_vrf``, ``mvu_ialu``,
-``mvu_lsu_addr`` and ``mvu_lsu_data`` (``UNITS_BUILT`` in ``mvu_pkg``). The
-channels of the other units are tied off in ``mvu_top``, and decode answers
-their instructions with illegal instruction.
+This build contains every unit except ``mvu_perm`` (``UNITS_BUILT`` in
+``mvu_pkg``). The channels of ``mvu_perm`` are tied off in ``mvu_top``, and
+decode answers its instructions with illegal instruction, and likewise the
+strided, indexed and segment memory accesses, which ``mvu_lsu_addr`` does not
+generate yet.
 
 Instruction flow
 ================
@@ -570,6 +571,62 @@ since their data arrive late. A load group leaves the reorder buffer only
 after its write-permission request (``RQ_LDW``, destination only) has been
 approved. For readers in group order, the write that makes a group readable
 and the consumer's first read grant of it are at most 3 cycles apart.
+
+Arithmetic units
+================
+
+Every arithmetic unit keeps its dispatched instructions in order and steps
+through them one destination group at a time, with one operand request per
+step. Narrow sources arrive already spread by the register file, so a
+widening operation runs as a single-width operation at the destination width
+on exactly widened operands. Only active body elements are written, and
+fflags and vxsat are the OR over exactly those elements.
+
+``mvu_ialu`` computes a step across the four lanes in one stage and writes it
+in the next. Fixed-point steps take one more stage, in which the vxrm rounding
+increment is added and the result saturated or clipped, so a plain step right
+behind a fixed-point step waits one cycle. Plain steps keep their depth, which
+keeps the 3-cycle chaining figure.
+
+``mvu_imul`` and ``mvu_fma`` cannot stall their pipelines. Each holds its
+results in a write-back buffer and takes a step's operands only while it
+holds a credit for the step's result. A credit returns with every write
+handshake. The buffer is 4 groups deep in ``mvu_imul`` and 32 in
+``mvu_fma``, where it sits in the RAM wrapper, and it covers the round trip
+from operand request to register file write, so a stream of steps never
+waits for a credit.
+
+``mvu_imul`` has one radix-4 Booth array of 64 x 64 bits per lane, which also
+serves two 32 x 32, four 16 x 16 or eight 8 x 8 products with the carries cut
+at element boundaries. Its three stages are the carry-save tree, the final
+add, and the choice of the low or high half or the ``vsmul`` rounding and
+saturation. ``vnmsac`` and ``vnmsub`` are computed as ~(p + ~c), which needs
+no negated product. Divide and remainder use a radix-4 restoring divider per
+lane against D, 2D and 3D, one element per lane at a time. An element takes
+SEW / 2 + 3 cycles, so a group at SEW 64 takes 35 cycles. The divider holds
+the unit's operand stage, so results stay in order.
+
+``mvu_fma`` has six stages: the multiplier array with the exponent logic,
+the alignment of the addend and its merge into the carry-save rows, the
+wide add, the magnitude, the normalization and the rounding. Each lane has
+one 53 x 53 array shared by all formats (one FP64, two FP32 or four FP16
+products). Every element has its own unpacking front and its own rounding,
+while alignment, the wide add, magnitude and normalization run on one
+165-bit frame that is split into one, two or four sections by the format.
+Subnormal inputs and outputs take the same path as normal ones. ``vfadd``,
+``vfsub`` and ``vfmul`` run through the same pipeline as the fused forms.
+
+``mvu_fdiv`` runs every operation except divide and square root through a
+three-stage pipeline per lane (unpack and normalize, align, round and pack)
+with element slices of 64, 32, 16 and 16 bits, one group per cycle. The
+estimates ``vfrec7`` and ``vfrsqrt7`` read a constant table generated from the
+specification's tables by ``rtl/gen_fdiv_est_table.py``. Divide and square
+root use one iterator per lane, a radix-2 SRT recurrence with a carry-save
+remainder that retires two quotient digits per cycle. Subnormal operands are
+normalized in the datapath, so they take no longer than normal ones. FP16
+elements pass through the lane's iterator one after another, so a group takes
+32 cycles at FP64, 34 at FP32 and 44 at FP16. The unit's later instructions
+wait behind a running divide, in order.
 
 Unordered reduction tree
 ========================

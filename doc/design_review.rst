@@ -130,7 +130,8 @@ written" are also in the known issues of the verification plan.
      - medium
      - softfloatpy streams vectors through a pipe, sharded over the cores,
        in its own target. CI runs a fixed-seed sample of every combination.
-     - ``make fpvec``, not yet written
+     - ``make fpvec`` (FMA and FP divide operations), with the fixed-seed
+       samples ``unit/fma vectors`` and ``unit/fdiv vectors`` in CI
    * - R14
      - The block is about 250,000 cells, and ``mvu_vrf``, ``mvu_fma``,
        ``mvu_imul`` and ``mvu_lsu_data`` are 40,000 to 60,000 each, too big

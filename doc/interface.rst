@@ -491,12 +491,13 @@ element i > 0 sets vl to i, and the load retires without a trap. With
 This build
 ----------
 
-This build contains the integer ALU and unit-stride memory access (including
-mask, whole-register and fault-only-first forms). Instructions of the
-multiply, FMA, FP divide and permutation units, the fixed-point
-instructions of the integer ALU (saturating and averaging add and subtract,
-scaling shifts and narrowing clips), and strided, indexed and segment
-accesses, are answered with illegal instruction until those parts are built.
+This build contains the integer ALU with fixed point, the multiply, FMA and
+FP divide units, and unit-stride memory access (including mask,
+whole-register and fault-only-first forms). Instructions of the permutation
+unit (reductions, slides, gathers, compress, mask logic, ``vcpop``,
+``vfirst``, ``viota``, ``vid`` and the scalar moves) and strided, indexed and
+segment accesses are answered with illegal instruction until those parts are
+built.
 
 Kill
 ====

@@ -124,9 +124,14 @@ Each FP operand is drawn with probability 0.4 from subnormals, zeros,
 infinities, NaNs and values near overflow and underflow. Acceptance asks for
 at least 30 % of the sets to hold such a value, and the arithmetic
 operations have well over that. The generator covers add, subtract,
-multiply, fused multiply-add, divide and square root in FP16, FP32 and FP64,
-and conversions between the FP formats and to and from 32-bit and 64-bit
-integers, in all five rounding modes. softfloatpy has no round-to-odd, so the expected ``vfncvt.rod``
+multiply, the four signs of the fused multiply-add, divide and square root in
+FP16, FP32 and FP64, the widening add, subtract, multiply and multiply-add
+from FP16 and FP32, the six compares, min and max, sign injection and
+classify, and conversions between the FP formats and to and from the integer
+widths of the V conversions (8 to 64 bits), in all five rounding modes where
+the operation rounds. The estimates ``vfrec7`` and ``vfrsqrt7`` are not in
+softfloat, so the model's estimates are checked against Spike instead
+(``unit/ref/ref_fp spike 2``). softfloatpy has no round-to-odd, so the expected ``vfncvt.rod``
 result is the round-towards-zero result with the inexact flag ORed into its
 least significant bit, unless it is an infinity or NaN.
 
@@ -134,10 +139,24 @@ In CI, ``make test`` first generates 2,000 sets per operation, format and
 rounding mode (seed 1) into the build folder, and the FP sample test
 (``unit/ref/ref_fp sample``) checks the reference model's own FP arithmetic
 against them. Every mismatch in value or flags is printed. The vectors are
-generated at test time and never written to the repository. Once
-``mvu_fma`` and ``mvu_fdiv`` are built, their testbenches take the same
-vectors. The acceptance run, one million sets per combination, streams them
-through a pipe instead (``make fpvec``).
+generated at test time and never written to the repository.
+
+The unit testbenches of ``mvu_fma`` and ``mvu_fdiv`` have generators of
+their own (``dv/unit/fma/gen_fma_vectors.py``,
+``dv/unit/fdiv/gen_fdiv_vectors.py``), which reuse the operand drawing above
+and write the same line format to standard output. Each testbench checks the
+value and the flags of every element on its own, not only the OR that the
+completion carries. ``make test`` generates a fixed-seed sample for each
+(2,000 sets per FMA operation, format and rounding mode, 100 per FP divide
+combination), and the ``unit/fma`` and ``unit/fdiv`` lines run it.
+
+The acceptance run is ``make fpvec`` (``dv/fpvec.sh``), outside CI. Every
+line of ``dv/unit/fma/fpvec.list`` and ``dv/unit/fdiv/fpvec.list`` names an
+operation, format and rounding mode. The script builds each testbench once,
+pipes its generator through a FIFO into it, ``FPVEC_COUNT`` sets per line
+(one million by default), sharded over the cores, and prints a line per
+combination and a total. It fails on any mismatch, a run that does not
+finish, a missing tool or an unparsed line.
 
 Mutants
 =======
@@ -205,11 +224,13 @@ Make targets
        it (``dv/mutants/run.sh``)
      - CI, unit by unit
    * - ``fpvec``
-     - the full softfloatpy run, sharded over the cores
-     - later, outside CI
+     - the full softfloatpy run through the FMA and FP divide testbenches,
+       sharded over the cores
+     - outside CI
    * - ``synth``
-     - synthesis and timing of the full-size design
-     - later
+     - synthesis and timing of the full-size design, or of one unit alone
+       (``make synth-<unit>``), with cells per unit and its largest parts
+     - outside CI
    * - ``pnr``
      - OpenROAD flow on ASAP7, units at reduced size from one config and SDC
      - release, outside CI
@@ -288,7 +309,7 @@ Known issues
 
 The known issues of this build are listed in the README, a line and a reason
 each, and the tests that fail on the current design are listed in
-``dv/known_failures.txt``. Of the design-review rows, R9, the reduction and
-slide parts of R12, and R13 have no test yet, because ``mvu_perm`` and
-``make fpvec`` are not built. S4 is tested in the sequencer testbench only and
+``dv/known_failures.txt``. Of the design-review rows, R9 and the reduction
+and slide parts of R12 have no test yet, because ``mvu_perm`` is not built,
+and R13 (``make fpvec``) has been run at 200 sets per combination only. S4 is tested in the sequencer testbench only and
 S6 is in this plan only, because segment and indexed access are not built.

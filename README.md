@@ -25,10 +25,10 @@ in flight, chained through a group-granular scoreboard.
         v                     v                              |
   +-----------+   +---------------------------------------------------+
   | mvu_ialu  |<->| mvu_vrf   4 lanes x 4 banks (1R1W, 16 x 64 bits), |
-  | (imul,    |   |           age-ordered operand arbiter, operand    |
-  |  fma,     |   |           queues, spreading, v0 shadow, write     |
-  |  fdiv,    |   |           arbiter                                 |
-  |  perm)    |   +---------------------------------------------------+
+  | mvu_imul  |   |           age-ordered operand arbiter, operand    |
+  | mvu_fma   |   |           queues, spreading, v0 shadow, write     |
+  | mvu_fdiv  |   |           arbiter                                 |
+  | (perm)    |   +---------------------------------------------------+
   +-----------+          ^ store data, load writes        ^ index reads
                          |                                |
   +----------------------------+   runs   +-----------------------------+
@@ -50,28 +50,46 @@ Units in parentheses are not built yet.
   vl, vtype, vlenb) forwarded as Zicsr instructions.
 - The integer ALU: add, subtract, logic, shifts, min and max, compares into
   masks, merge and moves, add and subtract with carry, widening add and
-  subtract, extension, narrowing shifts and whole-register moves, one group per
-  cycle.
+  subtract, extension, narrowing shifts and whole-register moves, and fixed
+  point (saturating and averaging add and subtract, scaling shifts, narrowing
+  clips) with vxrm rounding and vxsat, one group per cycle.
+- Integer multiply, multiply-add, the widening forms and `vsmul` at one group
+  per cycle, and divide and remainder with the specification's results for
+  division by zero and overflow (`mvu_imul`).
+- FP add, subtract, multiply and the eight fused multiply-adds with their
+  widening forms in FP16, FP32 and FP64, one group per cycle in six stages,
+  subnormals at full rate (`mvu_fma`).
+- FP divide and square root by SRT iteration per lane, conversions including
+  round to odd and the Zvfh 8-bit forms, `vfrec7` and `vfrsqrt7`, compares,
+  classify, min, max and sign injection (`mvu_fdiv`).
 - Unit-stride loads and stores at EEW 8 to 64, masked, resuming from vstart,
   mask loads and stores, whole-register loads and stores and fault-only-first
   loads, with a per-page translation pre-pass and precise traps.
-- Kill with committed-instruction completion, in-order responses, the
-  bus-error interrupt and the idle output.
+- Kill, registered at the port, with committed-instruction completion,
+  in-order responses, the bus-error interrupt and the idle output.
 
 ## Build and test
 
-The test command is `make check`, which runs `make lint`, `make elab` and
-`make test`. It needs Verilator 5.052, slang, Yosys with read_slang and
-Verible on the PATH, and the Python package softfloatpy. `.ci/run` installs the
-packages and runs it.
+The test command is `make check`, which runs `make lint`, `make elab`,
+`make test` and `make mutants`. It needs Verilator 5.052, slang, Yosys with
+read_slang and Verible on the PATH, the Python packages softfloatpy and spike,
+and the Debian packages gcc-riscv64-unknown-elf and picolibc-riscv64-unknown-elf.
+`.ci/run` installs the packages and runs it.
 
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the shipped build (`rtl/mvu_top.f`); waivers are in `rtl/lint.vlt`, each with its reason |
-| `make elab` | Yosys reads the whole design and fails on a latch, a combinational loop, or an undriven or multiply driven net |
+| `make elab` | Yosys reads the whole design as synthesis does and fails on a latch, a combinational loop, an undriven bit or a multiply driven net, also after the coarse synthesis passes |
 | `make test` | every line of `dv/tests.list`; prints `N passed, N failed` |
 | `make mutants` | planted faults of the units in `dv/mutants/ci_units` against their tests |
+| `make fpvec` | the FP acceptance run through the FMA and FP divide testbenches, `FPVEC_COUNT` sets per operation, format and rounding mode (one million by default), outside CI |
+| `make synth`, `make synth-<unit>` | ORFS synthesis and timing on ASAP7 of the whole design or of one unit alone, with cells per unit and each unit's largest parts, outside CI |
 | `make model` | the Murphi protocol models (outside CI) |
+
+CI runs fixed-seed samples of the FP vectors instead of `make fpvec`: 2,000
+sets per FMA operation, format and rounding mode (`unit/fma vectors`), 100 per
+FP divide combination (`unit/fdiv vectors`) and 2,000 per combination of the
+reference model's own FP arithmetic (`unit/ref/ref_fp sample`).
 
 Test inputs the team writes are in `dv/tests/cases/`, and tests that fail on
 the current design stay in the suite and are listed in
@@ -80,55 +98,89 @@ the register header for software in `sw/mvu_csr.h`.
 
 ## Measured results
 
-Figures measured on this build. The FMA utilization and FP exactness targets
-cannot be measured yet, because the FMA and FP divide units are not built.
-
 | figure | target | measured | make target |
 |---|---|---|---|
-| copy bandwidth, vle64/vse64 at LMUL 8, 40-cycle memory, unit testbench | 80% of 32 B/cycle per channel | read 89.1%, write 88.7% | `make test` (`unit/lsu bandwidth 1`) |
-| copy bandwidth, same kernel at the top level | 80% of 32 B/cycle per channel | read 92%, write 92% | `make test` (`top/top copy_bw 1`) |
-| chaining, producer's first write to consumer's first read | 3 cycles | 3 cycles | `make test` (`top/top chain_latency 1`) |
-| page fault, TLB response to trap response | 64 cycles | 2 cycles, 1 cycle behind older work (92 from the TLB response there) | `make test` (`top/top fault_latency 1`) |
-| reference-model FP arithmetic against softfloat (CI sample) | no mismatch | 0 mismatches in 484,000 sets | `make test` (`unit/ref/ref_fp sample 1`) |
-| clock, full design at the slow corner | 400 MHz (2.5 ns) | worst setup slack -578 ps | `make synth` |
-| cell count, full design | about 250,000 (plan) | 846,430 | `make synth` |
+| copy bandwidth, vle64/vse64 at LMUL 8, 40-cycle memory, unit testbench | 80% of 32 B/cycle per channel | read 86.6%, write 86.1% | `make test` (`unit/lsu bandwidth 1`) |
+| copy bandwidth, same kernel at the top level | 80% of 32 B/cycle per channel | read 87.9%, write 87.9% | `make test` (`top/top copy_bw 1`) |
+| chaining, producer's first write to consumer's first read, at the ports | 3 cycles | 3 cycles | `make test` (`top/top chain_latency 1`) |
+| chaining inside the block, first `wr_done` of a group to its first approved read | 3 cycles | 1 cycle (ALU to ALU, load to ALU), 2 cycles (ALU to store at LMUL 8) | `make test` (`top/top chain_latency 1`) |
+| page fault, TLB response to trap response | 64 cycles | 2 cycles, 1 cycle behind older work (91 from the TLB response there) | `make test` (`top/top fault_latency 1`) |
+| FMA rate, register-blocked `vfmacc.vf` kernel, conflict-free register pairs | 90% of peak, FP64 and FP32 | 100%, 100% | `make test` (`top/top fp_rate64_free 1`, `fp_rate32_free 1`) |
+| FMA rate, same kernel on the LMUL 4 pairs v0/v12 and v4/v8, which share banks | 90% of peak | 85.7%, 85.7% (known issue) | `make test` (`top/top fp_rate64 1`, `fp_rate32 1`) |
+| FMA results and flags per element against softfloat (CI sample) | no mismatch | 0 mismatches in 540,000 sets, 69% special | `make test` (`unit/fma vectors 1` to `4`) |
+| FP divide unit results and flags per element against softfloat (CI sample) | no mismatch | 0 mismatches in 25,800 sets, 38% special | `make test` (`unit/fdiv vectors 1`) |
+| reference-model FP arithmetic against softfloat (CI sample) | no mismatch | 0 mismatches in 906,000 sets | `make test` (`unit/ref/ref_fp sample 1`) |
 
-The synthesis figures come from the RTL of an earlier point in this build,
-before the last integration fixes and the split of the load-store modules.
+Synthesis of each unit alone at 400 MHz (2.5 ns) at the slow corner, from
+`make synth-<unit>` with the register-file macros. The plan gives the whole
+block about 250,000 cells.
+
+| unit | cells | worst setup slack | plan |
+|---|---|---|---|
+| `mvu_issue` | 33,223 | +660 ps | |
+| `mvu_seq` | 51,424 | +934 ps | |
+| `mvu_vrf` | 102,493 | +427 ps | under 100,000 |
+| `mvu_ialu` | 47,585 | +254 ps | |
+| `mvu_imul` | 131,733 | +267 ps | about 50,000 |
+| `mvu_fma` | 153,521 | +511 ps | about 60,000 |
+| `mvu_fdiv` | 101,361 | +868 ps | about 40,000 |
+| `mvu_lsu_addr` | 19,881 | +667 ps | |
+| `mvu_lsu_data` | 56,620 | +549 ps | under 60,000 |
+
+The `mvu_imul` and `mvu_fma` rows were measured one step before the RTL of
+this build: the multiply unit before its last Booth-row change (that lane
+alone measured 23,052 cells, +976 ps), and the FMA unit before its
+datapaths were merged into one segmented datapath per lane. Neither final
+version has been synthesized at full size, and `make synth` of the whole
+design was started but did not finish in this build.
 
 ## Known issues
 
 Each line is a known gap of this build and its reason.
 
-- The multiply, FMA, FP divide and permutation units are not built, so their
-  instructions are answered with illegal instruction.
-- Fixed-point instructions (saturating and averaging add and subtract, scaling
-  shifts, narrowing clips) are not built and are answered with illegal
-  instruction.
+- The permutation unit (`mvu_perm`) is not built, so reductions, slides,
+  gathers, compress, mask logic, `vcpop`, `vfirst`, `viota`, `vid` and the
+  scalar moves are answered with illegal instruction.
 - Strided, indexed and segment accesses are not built and are answered with
   illegal instruction. The scoreboard already tracks groups by mask for
   segment order, and the ordered-indexed rule is in the specification only.
-- Three top-level tests hang (cycle watchdog) and are listed in
-  `dv/known_failures.txt`. In `masked_misaligned 1` and `random_fault 3` a
-  masked `vle32.v` whose first active element is misaligned, on a page that
-  answers with an access fault, gets no TLB request and no response
-  (`mvu_lsu_addr`). In `random_fault 4` a `vmv8r.v` after masked accesses to
-  faulting pages never responds; its cause is not yet found.
-- Timing is not met at 400 MHz (`make synth`): the pre-pass walker of
-  `mvu_lsu_addr` runs about 60 logic levels into the register file's operand
-  queue, the AXI read valid drives the reorder buffer's write enable, and
-  `kill_i` fans out unregistered in `mvu_issue` and `mvu_seq`.
-- The design is far larger than planned: the register-file banks and the
-  reorder buffer are flip-flops (the RAM wrapper has no macro version yet) and
-  every one of the nine operand queues holds three operands.
-- `make pnr` has not completed on any unit. On `mvu_lsu_addr` the clock-tree
-  setup repair stalled at -1.0 ns, and `mvu_vrf` and `mvu_seq` have no size
-  parameter that brings them under 40,000 cells.
-- Synthesis reports an internal net of `mvu_lsu_store` as used but not driven
-  (8 bits), which `make elab` does not flag; not yet investigated.
-- Mutant M29 survives and is waived (`dv/mutants/waivers`); mutants M02 and
-  M09 were proved equivalent with eqy outside CI.
-- Design-review rows R9, R12 (reductions and slides) and R13 (`make fpvec`)
-  have no test yet, because their units or targets are not built.
-- The coverage and formal targets are not in CI yet, and CI takes about 20
-  minutes against the 10-minute aim.
+- The arithmetic units are far over their share of the planned area: `mvu_fma`
+  153,521 cells against about 60,000, `mvu_imul` 131,733 against about
+  50,000 and `mvu_fdiv` 101,361 against about 40,000 (`make synth-<unit>`).
+  The FMA and multiply units each had a redesign for area in this build, and
+  the figures are their best. Four full-rate 64 x 64 multiplier arrays cannot
+  fit 50,000 cells with this flow; the FP divide unit keeps four element
+  slices per lane where one splittable datapath would do.
+- `mvu_vrf` is 102,493 cells against the target of under 100,000
+  (`make synth-mvu_vrf`). Its nine operand queues of up to three 256-bit
+  operands dominate.
+- The final FMA and multiply RTL and the whole design have not been
+  synthesized, so their timing at 400 MHz is not measured. In `mvu_vrf`,
+  `opnd_ready` now feeds the read arbitration combinationally, so at the top
+  level a unit's write-ready path can chain into the bank arbitration.
+- `top/top fp_rate64 1` and `fp_rate32 1` reach 85.7% of peak FMA rate
+  against 90%, because their kernel reads register pairs that the bank hash
+  puts in one bank at LMUL 4 (v0/v12 and v4/v8, listed in the
+  specification). The same kernel on conflict-free pairs reaches 100%.
+- The FP acceptance run (`make fpvec`) has been run only at 200 sets per
+  line, not at the one million the acceptance asks for; CI runs the samples
+  above.
+- `mvu_lsu_data` deadlocks `unit/lsu flush_busy 6` and `top/top ff 1` when
+  its load run ring is cut from 8 to 4 entries; the cause is not found, and
+  the ring stays at 8.
+- A load may wait longer than it needs behind completed stores, because
+  completed stores are kept as two byte spans.
+- An instruction with vl 0 can complete in the ALU and the FP divide unit
+  before older instructions of the same unit.
+- The FMA and multiply unit testbenches have no `write_last` test of the
+  write `last` marks yet (the ALU and FP divide testbenches have one).
+- `make pnr` has not completed on any unit.
+- Mutant M29 survives and is waived (`dv/mutants/waivers`); its waiver
+  reason was written for the load path before this build's changes and has
+  not been checked again. Mutants M02 and M09 were proved equivalent with eqy
+  outside CI on earlier RTL, and the proofs have not been rerun.
+- Design-review rows R9 and R12 (reductions and slides) have no test yet,
+  because `mvu_perm` is not built.
+- The Murphi protocol models were written when `kill_i` acted directly and
+  have not been run again since the kill was registered.
+- The coverage and formal targets are not in CI yet.
