@@ -115,9 +115,10 @@ module mvu_fma_front
     op_a = unpack(m1_i, ctl_i.fmt_m1);
     op_b = unpack(m2_i, ctl_i.fmt_m2);
     op_c = addend_raw;
+    // The constant 1.0 of add and subtract enters the array in the lane, so
+    // only its exponent and class matter here
     if (ctl_i.sel_m2 == FSRC_CONST) begin
       op_b = '0;
-      op_b.sig = P'(1) << (P - 1);
     end
 
     // A widened addend that is subnormal in its own format is normal in the
