@@ -122,17 +122,16 @@ block about 250,000 cells.
 | `mvu_vrf` | 102,493 | +427 ps | under 100,000 |
 | `mvu_ialu` | 47,585 | +254 ps | |
 | `mvu_imul` | 131,733 | +267 ps | about 50,000 |
-| `mvu_fma` | 153,521 | +511 ps | about 60,000 |
+| `mvu_fma` | 152,760 | +533 ps | about 60,000 |
 | `mvu_fdiv` | 101,361 | +868 ps | about 40,000 |
 | `mvu_lsu_addr` | 19,881 | +667 ps | |
 | `mvu_lsu_data` | 56,620 | +549 ps | under 60,000 |
 
-The `mvu_imul` and `mvu_fma` rows were measured one step before the RTL of
-this build: the multiply unit before its last Booth-row change (that lane
-alone measured 23,052 cells, +976 ps), and the FMA unit before its
-datapaths were merged into one segmented datapath per lane. Neither final
-version has been synthesized at full size, and `make synth` of the whole
-design was started but did not finish in this build.
+The `mvu_imul` row was measured one step before the RTL of this build, before
+its last Booth-row change (that lane alone measured 23,052 cells, +976 ps).
+The `mvu_fma` row was measured on this build's RTL before one unused
+assignment was removed. `make synth` of the whole design was started but did
+not finish in this build.
 
 ## Known issues
 
@@ -154,8 +153,8 @@ Each line is a known gap of this build and its reason.
 - `mvu_vrf` is 102,493 cells against the target of under 100,000
   (`make synth-mvu_vrf`). Its nine operand queues of up to three 256-bit
   operands dominate.
-- The final FMA and multiply RTL and the whole design have not been
-  synthesized, so their timing at 400 MHz is not measured. In `mvu_vrf`,
+- The final multiply-unit RTL and the whole design have not been synthesized
+  at full size, so their timing at 400 MHz is not measured. In `mvu_vrf`,
   `opnd_ready` now feeds the read arbitration combinationally, so at the top
   level a unit's write-ready path can chain into the bank arbitration.
 - `top/top fp_rate64 1` and `fp_rate32 1` reach 85.7% of peak FMA rate
