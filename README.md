@@ -144,7 +144,7 @@ Each line is a known gap of this build and its reason.
   illegal instruction. The scoreboard already tracks groups by mask for
   segment order, and the ordered-indexed rule is in the specification only.
 - The arithmetic units are far over their share of the planned area: `mvu_fma`
-  153,521 cells against about 60,000, `mvu_imul` 131,733 against about
+  152,760 cells against about 60,000, `mvu_imul` 131,733 against about
   50,000 and `mvu_fdiv` 101,361 against about 40,000 (`make synth-<unit>`).
   The FMA and multiply units each had a redesign for area in this build, and
   the figures are their best. Four full-rate 64 x 64 multiplier arrays cannot
