@@ -183,3 +183,7 @@ Each line is a known gap of this build and its reason.
 - The Murphi protocol models were written when `kill_i` acted directly and
   have not been run again since the kill was registered.
 - The coverage and formal targets are not in CI yet.
+- CI takes far longer than the 10-minute aim. On a loaded machine `make elab`
+  took 40 minutes, most of it in the FSM and memory passes of the coarse
+  synthesis run over the whole design (`fsm_opt` 18 minutes, `memory_dff`
+  10 minutes), and `make test` and `make mutants` about 15 and 10 minutes.
