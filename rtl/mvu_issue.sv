@@ -12,7 +12,8 @@ module mvu_issue
   import mvu_pkg::*;
   import mvu_issue_pkg::*;
 #(
-    parameter logic [NUM_UNITS-1:0] BuiltUnits = UNITS_BUILT
+    parameter logic [NUM_UNITS-1:0] BuiltUnits = UNITS_BUILT,
+    parameter logic BuiltMemModes = MEM_MODES_BUILT
 ) (
     input  logic                     clk_i,
     // Ready is gated with the reset, so an instruction can be taken in the
@@ -91,7 +92,8 @@ module mvu_issue
   logic pipe_empty;
 
   mvu_issue_decode #(
-      .BuiltUnits(BuiltUnits)
+      .BuiltUnits   (BuiltUnits),
+      .BuiltMemModes(BuiltMemModes)
   ) u_decode (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),

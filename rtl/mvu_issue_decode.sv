@@ -10,7 +10,8 @@ module mvu_issue_decode
   import mvu_pkg::*;
   import mvu_issue_pkg::*;
 #(
-    parameter logic [NUM_UNITS-1:0] BuiltUnits = UNITS_BUILT
+    parameter logic [NUM_UNITS-1:0] BuiltUnits = UNITS_BUILT,
+    parameter logic BuiltMemModes = MEM_MODES_BUILT
 ) (
     input  logic       clk_i,
     input  logic       rst_ni,
@@ -434,10 +435,10 @@ module mvu_issue_decode
 
   logic extra_mode;
 
-  // Strided, indexed and segment accesses come with the full unit set.
-  // Until then they trap like an absent unit.
+  // Strided, indexed and segment accesses trap like an absent unit until
+  // the memory units take them
   assign extra_mode = is_mem && (mop != MOP_UNIT || (umop != UMOP_WHOLE && nf != 3'd0));
-  assign built = BuiltUnits[unit] && (&BuiltUnits || !extra_mode);
+  assign built = BuiltUnits[unit] && (BuiltMemModes || !extra_mode);
 
   always_comb begin
     unique case (scal)

@@ -135,6 +135,10 @@ package mvu_pkg;
   // Units present in this build; decode answers the others with illegal instruction
   localparam logic [NUM_UNITS-1:0] UNITS_BUILT = 6'b10_1111;
 
+  // Strided, indexed and segment accesses in this build; without them decode
+  // answers those with illegal instruction as well
+  localparam logic MEM_MODES_BUILT = 1'b0;
+
   // Operand requesters, one operand queue each
   typedef enum logic [3:0] {
     RQ_IALU = 4'd0,
@@ -536,7 +540,8 @@ package mvu_pkg;
 
   // Address unit to data unit: one physical byte run of one instruction. Its
   // bytes land on consecutive register file bytes from vrf_byte on (group
-  // vrf_byte / 32). A run of zero bytes only closes the instruction.
+  // vrf_byte / 32). A run of zero bytes only closes the instruction. The
+  // runs of an ordered indexed load are read one after another.
   localparam int unsigned TXN_BYTES_W = 10;
   localparam int unsigned VRF_BYTE_W = $clog2(NUM_GROUPS * GROUP_BYTES);
   localparam int unsigned LSU_TAG_W = 8;
@@ -552,6 +557,7 @@ package mvu_pkg;
     logic [VRF_BYTE_W-1:0]  vrf_byte;
     logic                   first;
     logic                   last;
+    logic                   ordered;
   } mem_txn_t;
 
   // Memory instruction as held by the address unit

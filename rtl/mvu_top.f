@@ -3,6 +3,7 @@ rtl/mvu_pkg.sv
 rtl/mvu_issue_pkg.sv
 rtl/mvu_fma_pkg.sv
 rtl/mvu_fdiv_pkg.sv
+rtl/mvu_perm_pkg.sv
 rtl/mvu_fifo.sv
 rtl/mvu_ram_1r1w.sv
 rtl/mvu_lzc.sv
@@ -38,6 +39,12 @@ rtl/mvu_fdiv_elem.sv
 rtl/mvu_fdiv_iter.sv
 rtl/mvu_fdiv_lane.sv
 rtl/mvu_fdiv.sv
+rtl/mvu_perm_fadd.sv
+rtl/mvu_perm_fwiden.sv
+rtl/mvu_perm_red.sv
+rtl/mvu_perm_move.sv
+rtl/mvu_perm_mask.sv
+rtl/mvu_perm.sv
 rtl/mvu_lsu_addr_walk.sv
 rtl/mvu_lsu_addr_send.sv
 rtl/mvu_lsu_addr.sv

@@ -267,6 +267,25 @@ module mvu_top
     .cpl_o       (cpl[WP_FDIV])
   );
 
+  mvu_perm u_perm (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .disp_valid_i(unit_disp_valid[UNIT_PERM]),
+    .disp_ready_o(unit_disp_ready[UNIT_PERM]),
+    .disp_i      (unit_disp),
+    .rq_valid_o  (rq_valid[RQ_PERM]),
+    .rq_ready_i  (rq_ready[RQ_PERM]),
+    .rq_o        (rq[RQ_PERM]),
+    .opnd_valid_i(opnd_valid[RQ_PERM]),
+    .opnd_ready_o(opnd_ready[RQ_PERM]),
+    .opnd_i      (opnd[RQ_PERM]),
+    .wr_valid_o  (wr_valid[WP_PERM]),
+    .wr_ready_i  (wr_ready[WP_PERM]),
+    .wr_o        (wr[WP_PERM]),
+    .cpl_valid_o (cpl_valid[WP_PERM]),
+    .cpl_o       (cpl[WP_PERM])
+  );
+
   mvu_lsu_addr u_lsu_addr (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
@@ -350,34 +369,10 @@ module mvu_top
     .idle_o         (lsu_data_idle)
   );
 
-  // Channels of units not in this build
-  localparam logic [NUM_RQ-1:0] RqAbsent = (NUM_RQ'(1) << RQ_PERM);
-  localparam logic [NUM_WP-1:0] WpAbsent = (NUM_WP'(1) << WP_PERM);
-
-  for (genvar rq_index = 0; rq_index < NUM_RQ; rq_index++) begin : g_rq_absent
-    if (RqAbsent[rq_index]) begin : g_tie
-      assign rq_valid[rq_index] = 1'b0;
-      assign rq[rq_index] = '0;
-      assign opnd_ready[rq_index] = 1'b1;
-    end
-  end
-
-  for (genvar wp_index = 0; wp_index < NUM_WP; wp_index++) begin : g_wp_absent
-    if (WpAbsent[wp_index]) begin : g_tie
-      assign wr_valid[wp_index] = 1'b0;
-      assign wr[wp_index] = '0;
-      assign cpl_valid[wp_index] = 1'b0;
-      assign cpl[wp_index] = '0;
-    end
-  end
-
-  assign unit_disp_ready[UNIT_PERM] = 1'b0;
-
   assign idle_o = issue_mem_idle && seq_mem_idle && lsu_addr_idle && lsu_data_idle;
 
   // Decode never sends an instruction to a unit that is not built
   `MVU_ASSERT(NoDispatchToAbsentUnit,
               (unit_disp_valid & ~UNITS_BUILT) == '0, clk_i, rst_ni)
-  `MVU_ASSERT(NoWriteFromAbsentUnit, (wr_valid & WpAbsent) == '0, clk_i, rst_ni)
 
 endmodule

@@ -178,6 +178,9 @@ package mvu_ref_pkg;
     // Fixed point in the integer ALU arrives with the multiply unit
     bit fixed_point_built = UNITS_BUILT[UNIT_IMUL];
 
+    // Strided, indexed and segment accesses
+    bit mem_modes_built = MEM_MODES_BUILT;
+
     ref_page_t pages[bit [VPN_W-1:0]];
     byte unsigned mem[bit [PADDR_W-1:0]];
 
@@ -889,7 +892,7 @@ package mvu_ref_pkg;
       if (d.fixed && d.unit == UNIT_IALU && !fixed_point_built) return 1;
 
       // strided, indexed and segment accesses
-      if (d.kind == KIND_LOAD || d.kind == KIND_STORE) begin
+      if ((d.kind == KIND_LOAD || d.kind == KIND_STORE) && !mem_modes_built) begin
         if (d.mop != MOP_UNIT) return 1;
         if (d.umop != UMOP_WHOLE && d.nf != 3'd0) return 1;
       end
@@ -910,7 +913,9 @@ package mvu_ref_pkg;
         KIND_CSR:  resp = exec_csr(d, req);
         KIND_LOAD, KIND_STORE: begin
           if (!legal_mem(d) || not_built(d)) return illegal(req);
-          resp = exec_unit_stride(d, req);
+          if (d.mop == MOP_UNIT && (d.umop == UMOP_WHOLE || d.nf == 3'd0))
+            resp = exec_unit_stride(d, req);
+          else resp = exec_mem(d, req);
         end
         default: begin
           if (!legal_arith(d, req.frm) || not_built(d)) return illegal(req);
@@ -919,6 +924,7 @@ package mvu_ref_pkg;
             UNIT_IMUL: resp = exec_imul(d, req);
             UNIT_FMA:  resp = exec_fma(d, req);
             UNIT_FDIV: resp = exec_fdiv(d, req);
+            UNIT_PERM: resp = exec_perm(d, req);
             default: begin
               $error("mvu_ref: no model for unit %s of instruction %08x", d.unit.name(), req.insn);
               return illegal(req);
@@ -1493,6 +1499,10 @@ package mvu_ref_pkg;
       resp.fflags = flags;
       return resp;
     endfunction
+
+    // Permutation unit, and strided, indexed and segment accesses
+    `include "mvu_ref_perm.svh"
+    `include "mvu_ref_mem.svh"
 
   endclass
 

@@ -315,6 +315,8 @@ module tb_top
   `include "tb_top_tests.svh"
   `include "tb_top_spike.svh"
   `include "tb_top_fp_tests.svh"
+  `include "tb_top_perm_tests.svh"
+  `include "tb_top_mem_tests.svh"
 
   // Debugging aid only: +dut_assert_off silences the design's own assertions
   // so a run can go on past a known fault to show the next one

@@ -1719,6 +1719,8 @@
       default: begin
         bit found;
         run_fp_test(name, found);
+        if (!found) run_perm_test(name, found);
+        if (!found) run_mem_test(name, found);
         if (!found) env.fail($sformatf("unknown test %s", name));
       end
     endcase

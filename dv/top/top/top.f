@@ -1,3 +1,4 @@
++incdir+dv/ref
 +incdir+dv/top/top
 -f rtl/mvu_top.f
 dv/ref/mvu_ref_fp_pkg.sv

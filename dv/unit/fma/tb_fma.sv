@@ -79,6 +79,7 @@ module tb_fma;
     int     active_count;
     bit     active[MaxElems];
     bit     written[MaxElems];
+    bit     group_last[NUM_GROUPS];
     longint expected[MaxElems];
     int     exp_flags[MaxElems];
     int     vec_index[MaxElems];
@@ -465,6 +466,9 @@ module tb_fma;
     if (w.kind != WR_FULL || !w.last) begin
       fail($sformatf("slot %0d: write kind %0d last %0d", slot, w.kind, w.last));
     end
+    if (slots[slot].group_last[w.group])
+      fail($sformatf("slot %0d wrote group %0d after its last write", slot, w.group));
+    if (w.last) slots[slot].group_last[w.group] = 1'b1;
     eb = ew_bytes(slots[slot].dst_w);
     per_group = GROUP_BYTES / eb;
     group_index = int'(w.group) - 2 * slots[slot].vd;
@@ -723,6 +727,13 @@ module tb_fma;
       "vl0": begin
         vl0_pct = 40;
         insn_limit = 3000;
+      end
+      // Every write is checked for its last mark; this one adds write
+      // backpressure, masks and vl 0 so the buffer drains in odd orders
+      "write_last": begin
+        wr_pct = 30;
+        vl0_pct = 15;
+        insn_limit = 2000;
       end
       "widen_subnormal": filter_widen_subnormal = 1'b1;
       "rate": begin

@@ -62,6 +62,7 @@ module tb_imul;
   bit                             rate;
   bit                             divide_only;
   bit                             special_data;
+  bit                             check_last;
   bit                             trace;
 
   // Register state in program order (model) and as the DUT wrote it (tb_vrf)
@@ -78,6 +79,7 @@ module tb_imul;
   bit            [NUM_GROUPS-1:0] slot_dst       [NUM_SLOTS];
   bit            [NUM_GROUPS-1:0] slot_rd_pend   [NUM_SLOTS];
   bit            [NUM_GROUPS-1:0] slot_written   [NUM_SLOTS];
+  bit            [NUM_GROUPS-1:0] slot_touched   [NUM_SLOTS];
   insn_t                          slot_insn      [NUM_SLOTS];
   bit                             slot_vxsat     [NUM_SLOTS];
 
@@ -401,6 +403,9 @@ module tb_imul;
     int base = int'(w.group) * GroupBits;
     if (!slot_valid[s]) fail($sformatf("write from idle slot %0d", s));
     if (!slot_dst[s][w.group]) fail($sformatf("slot %0d wrote group %0d outside vd", s, w.group));
+    if (check_last && slot_written[s][w.group])
+      fail($sformatf("slot %0d wrote group %0d after its last write", s, w.group));
+    slot_touched[s][w.group] = 1'b1;
     writes_seen++;
     unique case (w.kind)
       WR_FULL: begin
@@ -445,6 +450,15 @@ module tb_imul;
                slot_insn[s]
            )
            ));
+    if (check_last && (slot_touched[s] & ~slot_written[s]) != '0)
+      fail($sformatf(
+           "slot %0d completed with groups %h written without a last write: %s",
+           s,
+           slot_touched[s] & ~slot_written[s],
+           describe(
+               slot_insn[s]
+           )
+           ));
     for (int position = 0; position < VrfBits; position++) begin
       if (exp_en[s][position] != got_en[s][position])
         fail($sformatf(
@@ -478,6 +492,7 @@ module tb_imul;
     slot_dst[s] = disp.uop.wr_groups;
     slot_rd_pend[s] = disp.uop.rd_groups;
     slot_written[s] = '0;
+    slot_touched[s] = '0;
     slot_insn[s] = pending_insn;
     if (dispatched == 0) first_dispatch_cycle = cycle;
     dispatched++;
@@ -583,8 +598,14 @@ module tb_imul;
     rate = 1'b0;
     divide_only = 1'b0;
     special_data = 1'b0;
+    check_last = 1'b0;
     unique case (test_name)
       "random": ;
+      // Every group a slot writes ends with exactly one write marked last
+      "write_last": begin
+        check_last = 1'b1;
+        wr_pct = 40;
+      end
       "stall": begin
         num_insns = 300;
         rq_pct = 30;

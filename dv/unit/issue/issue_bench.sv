@@ -2,7 +2,8 @@
 module issue_bench
   import mvu_pkg::*;
 #(
-    parameter logic [NUM_UNITS-1:0] BuiltUnits = UNITS_BUILT
+    parameter logic [NUM_UNITS-1:0] BuiltUnits = UNITS_BUILT,
+    parameter logic BuiltMemModes = MEM_MODES_BUILT
 ) (
     input logic clk,
     input logic rst_n
@@ -46,7 +47,8 @@ module issue_bench
   logic mem_idle;
 
   mvu_issue #(
-      .BuiltUnits(BuiltUnits)
+      .BuiltUnits   (BuiltUnits),
+      .BuiltMemModes(BuiltMemModes)
   ) dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),

@@ -13,7 +13,8 @@ module tb_issue;
 
   // Every unit built for the legality tests, the shipped set for the others
   issue_bench #(
-      .BuiltUnits('1)
+      .BuiltUnits   ('1),
+      .BuiltMemModes(1'b1)
   ) all_units (
       .clk  (clk),
       .rst_n(rst_n)

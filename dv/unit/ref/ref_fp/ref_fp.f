@@ -1,3 +1,4 @@
++incdir+dv/ref
 +incdir+rtl
 rtl/mvu_pkg.sv
 dv/ref/mvu_ref_fp_pkg.sv

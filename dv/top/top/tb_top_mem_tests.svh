@@ -1,0 +1,6 @@
+// Strided, indexed and segment access tests of tb_top, reached from run_test
+// for names it does not know
+
+  task automatic run_mem_test(string name, output bit found);
+    found = 1'b0;
+  endtask
