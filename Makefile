@@ -3,12 +3,17 @@ BUILD ?= build
 TOP_F := rtl/mvu_top.f
 export TMPDIR ?= /tmp
 
-.PHONY: all check lint test elab mutants model fpvec clean
+.PHONY: all check lint test elab mutants test-mutants model fpvec clean
 
 all: check
 
-# The test command that CI runs
-check: lint elab test mutants
+# The test command that CI runs. Elaboration is one long Yosys process, so
+# it runs beside the tests and mutants instead of ahead of them.
+check: lint
+	$(MAKE) --no-print-directory -j2 --output-sync=target elab test-mutants
+
+test-mutants: test
+	$(MAKE) --no-print-directory mutants
 
 lint:
 	verilator --lint-only -Wall rtl/lint.vlt -f $(TOP_F) --top-module mvu_top
@@ -23,6 +28,8 @@ test:
 	python3 dv/ref/gen_fp_vectors.py --out $(BUILD)/fpvec/ci --count 2000 --seed 1
 	python3 dv/unit/fma/gen_fma_vectors.py --op all --width all --rm all --count 2000 --seed 1 \
 		> $(BUILD)/fpvec/fma_sample.txt
+	python3 dv/unit/perm_fadd/gen_perm_fadd_vectors.py --op all --width all --rm all --count 2000 --seed 1 \
+		> $(BUILD)/fpvec/perm_fadd_sample.txt
 	python3 dv/unit/fdiv/gen_fdiv_vectors.py --list dv/unit/fdiv/fpvec.list --count 100 --seed 1 \
 		> $(BUILD)/fpvec/fdiv_sample.txt
 	bash dv/spike/run_spike.sh $(BUILD)/spike
