@@ -41,6 +41,7 @@ rtl/mvu_fdiv_lane.sv
 rtl/mvu_fdiv.sv
 rtl/mvu_perm_fadd.sv
 rtl/mvu_perm_fwiden.sv
+rtl/mvu_perm_red_alu.sv
 rtl/mvu_perm_red.sv
 rtl/mvu_perm_move.sv
 rtl/mvu_perm_mask.sv

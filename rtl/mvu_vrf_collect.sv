@@ -342,10 +342,16 @@ module mvu_vrf_collect
     /* verilator lint_on UNUSEDSIGNAL */
     assign sel = (opnd == 0) ? rq_i.a : (opnd == 1) ? rq_i.b : rq_i.c;
 
-    `MVU_ASSERT(OperandInRow, accept && sel.valid |-> READS[opnd], clk_i, rst_ni)
-    `MVU_ASSERT(RatioInRow, accept && sel.valid |-> LegalRatios[sel.ratio], clk_i, rst_ni)
-    `MVU_ASSERT(ReuseOnlySpread, accept && sel.valid && !sel.read |-> MAX_RATIO[opnd] != 2'd0,
-                clk_i, rst_ni)
+    // Each check is built only where the row can fail it, so no property
+    // has a constant consequent
+    if (!READS[opnd]) begin : g_absent
+      `MVU_ASSERT(OperandInRow, !(accept && sel.valid), clk_i, rst_ni)
+    end else begin : g_present
+      `MVU_ASSERT(RatioInRow, accept && sel.valid |-> LegalRatios[sel.ratio], clk_i, rst_ni)
+      if (MAX_RATIO[opnd] == 2'd0) begin : g_plain
+        `MVU_ASSERT(ReuseOnlySpread, !(accept && sel.valid && !sel.read), clk_i, rst_ni)
+      end
+    end
   end
 
   `MVU_ASSERT(MaskInRow, accept |-> !rq_i.mask_valid || MASK, clk_i, rst_ni)

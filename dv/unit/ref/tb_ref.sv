@@ -1230,7 +1230,9 @@ module tb_ref;
     model.built[UNIT_IMUL] = 1'b1;
     model.built[UNIT_FMA] = 1'b1;
     model.built[UNIT_FDIV] = 1'b1;
+    model.built[UNIT_PERM] = 1'b1;
     model.fixed_point_built = 1'b1;
+    model.mem_modes_built = 1'b1;
     for (int k = 0; k < 4; k++)
       model.map_page(64'h8000_0000 + 64'(k * (1 << 21)), 48'h8000_0000 + 48'(k * (1 << 21)),
                      1'b1, TLB_OK);
