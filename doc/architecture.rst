@@ -80,11 +80,10 @@ Units
      - AXI master, read reorder buffer, load realignment, store data and
        strobes
 
-This build contains every unit except ``mvu_perm`` (``UNITS_BUILT`` in
-``mvu_pkg``). The channels of ``mvu_perm`` are tied off in ``mvu_top``, and
-decode answers its instructions with illegal instruction, and likewise the
-strided, indexed and segment memory accesses, which ``mvu_lsu_addr`` does not
-generate yet.
+This build contains every unit (``UNITS_BUILT`` in ``mvu_pkg``). Decode
+answers strided, indexed and segment memory accesses with illegal
+instruction (``MEM_MODES_BUILT`` in ``mvu_pkg``), because ``mvu_lsu_addr``
+does not generate them yet.
 
 Instruction flow
 ================
@@ -627,6 +626,57 @@ normalized in the datapath, so they take no longer than normal ones. FP16
 elements pass through the lane's iterator one after another, so a group takes
 32 cycles at FP64, 34 at FP32 and 44 at FP16. The unit's later instructions
 wait behind a running divide, in order.
+
+Permutation unit
+================
+
+``mvu_perm`` holds three engines behind one set of unit channels: reductions
+(``mvu_perm_red``), data moves (``mvu_perm_move``) and mask operations with
+the scalar moves (``mvu_perm_mask``). An instruction goes to its engine only
+while the other two are idle, so requests, operands, writes and completions
+stay in program order and the channels are an OR of the engines' outputs.
+The unit reads operands a and b only.
+
+The reduction engine holds one instruction at a time. It requests vs2 in
+group order, one request per source group (two beats for a widening form),
+with vs1 on the first request and vd on the last. Integer beats are reduced
+as they arrive. Inactive elements take the identity of the operation, and the
+beat is folded into a 256-bit accumulator, so an integer reduction takes one
+group per cycle. After the last beat the accumulator is halved down to one
+element and vs1[0] is added. FP beats are walked one active element per
+cycle, each widened first by the widening forms, into its accumulator
+through the single three-stage adder (``mvu_perm_fadd``, one 64-bit datapath
+for all formats). Adds of different accumulators overlap in the adder, and
+results are forwarded to a waiting add. The accumulators are kept by slot and
+lane, so the unordered tree below is a pairwise reduction of that index run
+through the same adder, with vs1[0] added last. ``vfredmin`` and
+``vfredmax`` use the same walk with the adder's min and max, since their
+result and flags do not depend on order. The ordered sums send every element
+to one accumulator that starts from vs1[0], so they take FADD_STAGES + 2
+cycles per active element.
+
+The move engine holds up to two instructions. Slides stream the source
+through a byte funnel that keeps the group read by the previous step, so they
+write one destination group per cycle. A slide-up by OFFSET starts at
+destination group q = OFFSET x SEW / 256 and reads source group d - q for
+destination group d, in group order. A slide-down reads group q once to prime
+the funnel and then group q + d + 1 for destination group d, a lead of q + 1
+groups, and source bytes past VLMAX read as zero. ``vrgather`` and
+``vrgatherei16`` first copy the source register group into a buffer with one
+copy per lane (four 16 x 256-bit RAMs), then read one index group per
+destination group and one element per lane per cycle. The .vx and .vi forms
+copy only the group that holds the selected element. ``vcompress`` reads one
+source group per cycle, packs the selected bytes towards byte 0 and appends
+them to an accumulator that is written when it fills, and once more at the
+end. Gather and compress reads never carry ``last``.
+
+The mask engine steps one mask group (256 bits) per request for the mask
+logic, ``vcpop``, ``vfirst`` and ``vmsbf``/``vmsif``/``vmsof``, and one
+destination group per request for ``viota`` and ``vid``. A running count, a
+found bit and the first index are carried from step to step. A masked mask
+result reads v0 as operand b. Whole bytes are written with byte enables and a
+partly enabled byte as a ``WR_MASK`` run, so a masked ``vmsbf`` takes up to
+nine writes per group. Scalar results travel with the completion.
 
 Unordered reduction tree
 ========================

@@ -97,7 +97,7 @@ written" are also in the known issues of the verification plan.
      - vl 0 writes nothing. With no active element the unordered sums
        canonicalize vs1[0] and raise NV for a signaling NaN, the ordered
        sums, min and max pass it through.
-     - not yet written (``mvu_perm`` not built)
+     - ``top/perm_fred_empty``, ``ref_perm/tree``
    * - R10
      - One load data phase at a time keeps 16 beats in flight against a
        40-cycle memory, so a ``vle64``/``vse64`` copy at LMUL 8 reaches
@@ -122,16 +122,18 @@ written" are also in the known issues of the verification plan.
      - medium
      - Reductions and slide-ups chain as in-order readers, slide-down with
        a fixed lead, gathers and ``vcompress`` check each read.
-     - ``top/chain_latency`` for in-order readers. Reductions and slides
-       not yet written.
+     - ``top/chain_latency`` for in-order readers, ``top/perm_chain_latency``
+       for reductions and slide-ups, ``top/perm_chain`` for gathers and
+       ``vcompress``
    * - R13
      - 1M operand sets for about 500 op, format and mode combinations is
        about 500M sets, some 20 GB as files, far beyond CI.
      - medium
      - softfloatpy streams vectors through a pipe, sharded over the cores,
        in its own target. CI runs a fixed-seed sample of every combination.
-     - ``make fpvec`` (FMA and FP divide operations), with the fixed-seed
-       samples ``unit/fma vectors`` and ``unit/fdiv vectors`` in CI
+     - ``make fpvec`` (FMA, FP divide and reduction adder operations), with
+       the fixed-seed samples ``unit/fma vectors``, ``unit/fdiv vectors`` and
+       ``unit/perm_fadd vectors`` in CI
    * - R14
      - The block is about 250,000 cells, and ``mvu_vrf``, ``mvu_fma``,
        ``mvu_imul`` and ``mvu_lsu_data`` are 40,000 to 60,000 each, too big

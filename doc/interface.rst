@@ -437,6 +437,10 @@ Floating point
 * A reduction with vl = 0 writes nothing. With vl > 0 and no active element,
   the ordered sums, min and max write vs1[0] unchanged, while the unordered
   sums write it canonicalized and raise NV if it is a signaling NaN.
+* The widening reductions widen every active element exactly first, as
+  ``vfwcvt.f.f.v`` does, so a signaling NaN element raises NV even where the
+  tree passes it on without an add.
+* ``vfredmin`` and ``vfredmax`` follow ``vfmin`` and ``vfmax``.
 
 Memory faults
 -------------
@@ -491,13 +495,8 @@ element i > 0 sets vl to i, and the load retires without a trap. With
 This build
 ----------
 
-This build contains the integer ALU with fixed point, the multiply, FMA and
-FP divide units, and unit-stride memory access (including mask,
-whole-register and fault-only-first forms). Instructions of the permutation
-unit (reductions, slides, gathers, compress, mask logic, ``vcpop``,
-``vfirst``, ``viota``, ``vid`` and the scalar moves) and strided, indexed and
-segment accesses are answered with illegal instruction until those parts are
-built.
+This build contains every unit. Strided, indexed and segment accesses are
+answered with illegal instruction until the memory units generate them.
 
 Kill
 ====

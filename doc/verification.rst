@@ -150,9 +150,16 @@ completion carries. ``make test`` generates a fixed-seed sample for each
 (2,000 sets per FMA operation, format and rounding mode, 100 per FP divide
 combination), and the ``unit/fma`` and ``unit/fdiv`` lines run it.
 
+The FP adder of the reduction engine has its own testbench
+(``dv/unit/perm_fadd``) with a generator of the same kind. It covers add, min
+and max at FP16, FP32 and FP64 and the exact widening from FP16 and FP32, in
+every rounding mode, with 2,000 sets per combination in CI. The reduction
+order itself is checked at the top level against the reference model, whose
+tree is checked by hand-worked sums (``unit/ref/ref_perm tree``).
+
 The acceptance run is ``make fpvec`` (``dv/fpvec.sh``), outside CI. Every
-line of ``dv/unit/fma/fpvec.list`` and ``dv/unit/fdiv/fpvec.list`` names an
-operation, format and rounding mode. The script builds each testbench once,
+line of ``dv/unit/*/fpvec.list`` names a testbench, an operation, a format
+and a rounding mode. The script builds each testbench once,
 pipes its generator through a FIFO into it, ``FPVEC_COUNT`` sets per line
 (one million by default), sharded over the cores, and prints a line per
 combination and a total. It fails on any mismatch, a run that does not
@@ -208,7 +215,7 @@ Make targets
    * - ``elab``
      - Yosys reads the whole design and checks for latches, combinational
        loops, undriven and multiply driven nets
-     - CI
+     - CI, beside ``test`` and ``mutants``
    * - ``model``
      - Murphi models of the kill and commit protocol, checked with rumur
      - outside CI
@@ -224,8 +231,8 @@ Make targets
        it (``dv/mutants/run.sh``)
      - CI, unit by unit
    * - ``fpvec``
-     - the full softfloatpy run through the FMA and FP divide testbenches,
-       sharded over the cores
+     - the full softfloatpy run through the FMA, FP divide and reduction
+       adder testbenches, sharded over the cores
      - outside CI
    * - ``synth``
      - synthesis and timing of the full-size design, or of one unit alone
@@ -309,7 +316,5 @@ Known issues
 
 The known issues of this build are listed in the README, a line and a reason
 each, and the tests that fail on the current design are listed in
-``dv/known_failures.txt``. Of the design-review rows, R9 and the reduction
-and slide parts of R12 have no test yet, because ``mvu_perm`` is not built,
-and R13 (``make fpvec``) has been run at 200 sets per combination only. S4 is tested in the sequencer testbench only and
-S6 is in this plan only, because segment and indexed access are not built.
+``dv/known_failures.txt``. R13 (``make fpvec``) has not been run at one
+million sets per combination.

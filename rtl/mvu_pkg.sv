@@ -133,7 +133,7 @@ package mvu_pkg;
   localparam int unsigned NUM_UNITS = 6;
 
   // Units present in this build; decode answers the others with illegal instruction
-  localparam logic [NUM_UNITS-1:0] UNITS_BUILT = 6'b10_1111;
+  localparam logic [NUM_UNITS-1:0] UNITS_BUILT = 6'b11_1111;
 
   // Strided, indexed and segment accesses in this build; without them decode
   // answers those with illegal instruction as well

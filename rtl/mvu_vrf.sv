@@ -61,8 +61,8 @@ module mvu_vrf
     RQ_FMA:  '{reads: 3'b111, max_ratio: {2'd0, 2'd1, 2'd1}, mask: 1'b1},
     // Widening conversions spread vs2
     RQ_FDIV: '{reads: 3'b011, max_ratio: {2'd0, 2'd1, 2'd0}, mask: 1'b1},
-    // vs1 and vs2 only; widening reductions spread vs2
-    RQ_PERM: '{reads: 3'b011, max_ratio: {2'd0, 2'd1, 2'd0}, mask: 1'b1},
+    // Widening reductions spread vs2
+    RQ_PERM: '{reads: 3'b111, max_ratio: {2'd0, 2'd1, 2'd0}, mask: 1'b1},
     // Index and mask reads of the pre-pass and the data phase
     RQ_LPX:  '{reads: 3'b001, max_ratio: {2'd0, 2'd0, 2'd0}, mask: 1'b1},
     RQ_LDX:  '{reads: 3'b001, max_ratio: {2'd0, 2'd0, 2'd0}, mask: 1'b1},

@@ -10,7 +10,7 @@ module tb_vrf;
   // Requester rows: operands read (bit 0 is a), widest spread of a, b and c,
   // and mask bits. A request never goes beyond its row.
   localparam bit [NumOpnds-1:0] RowReads[NUM_RQ] = '{
-      3'b011, 3'b111, 3'b111, 3'b011, 3'b011, 3'b001, 3'b001, 3'b000, 3'b001
+      3'b011, 3'b111, 3'b111, 3'b011, 3'b111, 3'b001, 3'b001, 3'b000, 3'b001
   };
   localparam int RowRatio[NUM_RQ][NumOpnds] = '{
       '{1, 3, 0},

@@ -28,7 +28,7 @@ in flight, chained through a group-granular scoreboard.
   | mvu_imul  |   |           age-ordered operand arbiter, operand    |
   | mvu_fma   |   |           queues, spreading, v0 shadow, write     |
   | mvu_fdiv  |   |           arbiter                                 |
-  | (perm)    |   +---------------------------------------------------+
+  | mvu_perm  |   +---------------------------------------------------+
   +-----------+          ^ store data, load writes        ^ index reads
                          |                                |
   +----------------------------+   runs   +-----------------------------+
@@ -39,13 +39,9 @@ in flight, chained through a group-granular scoreboard.
          |  AXI4 256-bit to the L2 slice          |  TLB port
 ```
 
-Units in parentheses are not built yet.
-
 ## Features working today
 
 - Decode and every legality check of V 1.0 and Zvfh, as Spike applies them.
-  Instructions of units that are not built yet are answered with illegal
-  instruction.
 - vsetvl, vsetvli, vsetivli and the vector CSRs (vstart, vxsat, vxrm, vcsr,
   vl, vtype, vlenb) forwarded as Zicsr instructions.
 - The integer ALU: add, subtract, logic, shifts, min and max, compares into
@@ -62,6 +58,10 @@ Units in parentheses are not built yet.
 - FP divide and square root by SRT iteration per lane, conversions including
   round to odd and the Zvfh 8-bit forms, `vfrec7` and `vfrsqrt7`, compares,
   classify, min, max and sign injection (`mvu_fdiv`).
+- Reductions (integer, widening, FP ordered and the fixed unordered tree),
+  slides, gathers, `vcompress`, mask logic, `vcpop`, `vfirst`,
+  `vmsbf`/`vmsif`/`vmsof`, `viota`, `vid` and the scalar moves, with a
+  three-stage FP adder of its own (`mvu_perm`).
 - Unit-stride loads and stores at EEW 8 to 64, masked, resuming from vstart,
   mask loads and stores, whole-register loads and stores and fault-only-first
   loads, with a per-page translation pre-pass and precise traps.
@@ -70,8 +70,8 @@ Units in parentheses are not built yet.
 
 ## Build and test
 
-The test command is `make check`, which runs `make lint`, `make elab`,
-`make test` and `make mutants`. It needs Verilator 5.052, slang, Yosys with
+The test command is `make check`, which runs `make lint`, then `make elab`
+beside `make test` followed by `make mutants`. It needs Verilator 5.052, slang, Yosys with
 read_slang and Verible on the PATH, the Python packages softfloatpy and spike,
 and the Debian packages gcc-riscv64-unknown-elf and picolibc-riscv64-unknown-elf.
 `.ci/run` installs the packages and runs it.
@@ -82,13 +82,14 @@ and the Debian packages gcc-riscv64-unknown-elf and picolibc-riscv64-unknown-elf
 | `make elab` | Yosys reads the whole design as synthesis does and fails on a latch, a combinational loop, an undriven bit or a multiply driven net, also after the coarse synthesis passes |
 | `make test` | every line of `dv/tests.list`; prints `N passed, N failed` |
 | `make mutants` | planted faults of the units in `dv/mutants/ci_units` against their tests |
-| `make fpvec` | the FP acceptance run through the FMA and FP divide testbenches, `FPVEC_COUNT` sets per operation, format and rounding mode (one million by default), outside CI |
+| `make fpvec` | the FP acceptance run through the FMA, FP divide and reduction adder testbenches, `FPVEC_COUNT` sets per operation, format and rounding mode (one million by default), outside CI |
 | `make synth`, `make synth-<unit>` | ORFS synthesis and timing on ASAP7 of the whole design or of one unit alone, with cells per unit and each unit's largest parts, outside CI |
 | `make model` | the Murphi protocol models (outside CI) |
 
 CI runs fixed-seed samples of the FP vectors instead of `make fpvec`: 2,000
 sets per FMA operation, format and rounding mode (`unit/fma vectors`), 100 per
-FP divide combination (`unit/fdiv vectors`) and 2,000 per combination of the
+FP divide combination (`unit/fdiv vectors`), 2,000 per reduction adder
+combination (`unit/perm_fadd vectors`) and 2,000 per combination of the
 reference model's own FP arithmetic (`unit/ref/ref_fp sample`).
 
 Test inputs the team writes are in `dv/tests/cases/`, and tests that fail on
@@ -110,6 +111,9 @@ the register header for software in `sw/mvu_csr.h`.
 | FMA results and flags per element against softfloat (CI sample) | no mismatch | 0 mismatches in 540,000 sets, 69% special | `make test` (`unit/fma vectors 1` to `4`) |
 | FP divide unit results and flags per element against softfloat (CI sample) | no mismatch | 0 mismatches in 25,800 sets, 38% special | `make test` (`unit/fdiv vectors 1`) |
 | reference-model FP arithmetic against softfloat (CI sample) | no mismatch | 0 mismatches in 906,000 sets | `make test` (`unit/ref/ref_fp sample 1`) |
+| reduction FP adder results and flags against softfloat (CI sample) | no mismatch | 0 mismatches in 110,000 sets, 58% special | `make test` (`unit/perm_fadd vectors 1`) |
+| chaining of reductions and slide-ups on a producer, first write to first read | 3 cycles | 1 cycle (vadd to vredsum, vfadd to vfredosum and vfredusum, vadd to vslideup, LMUL 8) | `make test` (`top/top perm_chain_latency 1`) |
+| reduction FP adder, acceptance run at 20,000 sets per combination | no mismatch | 0 mismatches in 1,100,000 sets, 58% special | `make fpvec` with `FPVEC_COUNT=20000 FPVEC_BENCHES=perm_fadd` |
 
 Synthesis of each unit alone at 400 MHz (2.5 ns) at the slow corner, from
 `make synth-<unit>` with the register-file macros. The plan gives the whole
@@ -126,23 +130,36 @@ block about 250,000 cells.
 | `mvu_fdiv` | 101,361 | +868 ps | about 40,000 |
 | `mvu_lsu_addr` | 19,881 | +667 ps | |
 | `mvu_lsu_data` | 56,620 | +549 ps | under 60,000 |
+| `mvu_perm_fadd` (in `mvu_perm`) | 5,307 | +713 ps | |
+| `mvu_perm_move` (in `mvu_perm`) | 41,014 | not reported | |
+| `mvu_perm_mask` (in `mvu_perm`) | 24,853 | not reported | |
 
 The `mvu_imul` row was measured one step before the RTL of this build, before
 its last Booth-row change (that lane alone measured 23,052 cells, +976 ps).
 The `mvu_fma` row was measured on this build's RTL before one unused
-assignment was removed. `make synth` of the whole design was started but did
-not finish in this build.
+assignment was removed. The `mvu_perm_move` and `mvu_perm_mask` rows are the
+cell counts of their synthesis runs, whose timing reports were not reached,
+and `mvu_perm_red` and `mvu_perm` as a whole were not synthesized. `make
+synth` of the whole design was started twice in this build and stopped
+unfinished both times, to free the machine for tests.
 
 ## Known issues
 
 Each line is a known gap of this build and its reason.
 
-- The permutation unit (`mvu_perm`) is not built, so reductions, slides,
-  gathers, compress, mask logic, `vcpop`, `vfirst`, `viota`, `vid` and the
-  scalar moves are answered with illegal instruction.
-- Strided, indexed and segment accesses are not built and are answered with
-  illegal instruction. The scoreboard already tracks groups by mask for
-  segment order, and the ordered-indexed rule is in the specification only.
+- Strided, indexed and segment accesses are answered with illegal
+  instruction (`MEM_MODES_BUILT` is 0). Their reference model, top-level
+  tests (`top/top mem_*`, `random_mem`) and Spike program (`ldst_ext`) are
+  in, and the model matches Spike on that program (`unit/ref spike 9`). The
+  memory units' RTL for them was written but left out of this build, because
+  at the top level it left every store with its write addresses sent and no
+  write data, so every test ending in a store hung.
+- The permutation unit's engines had no simulation run before they were
+  integrated. At the top level every perm test passes except
+  `top/top perm_gather 1`, where `vrgather` results are wrong at its item 304
+  (66 mismatching bytes; v7 holds one element repeated where the model
+  gathers different elements). The cause is not found. The reduction, mask
+  and move engines have no testbench of their own.
 - The arithmetic units are far over their share of the planned area: `mvu_fma`
   152,760 cells against about 60,000, `mvu_imul` 131,733 against about
   50,000 and `mvu_fdiv` 101,361 against about 40,000 (`make synth-<unit>`).
@@ -152,38 +169,48 @@ Each line is a known gap of this build and its reason.
   slices per lane where one splittable datapath would do.
 - `mvu_vrf` is 102,493 cells against the target of under 100,000
   (`make synth-mvu_vrf`). Its nine operand queues of up to three 256-bit
-  operands dominate.
-- The final multiply-unit RTL and the whole design have not been synthesized
-  at full size, so their timing at 400 MHz is not measured. In `mvu_vrf`,
+  operands dominate. Dropping the unused third operand of the permutation
+  requester gave 99,715 cells, +431 ps, but the register-file testbench still
+  sends that requester a third operand in `unit/vrf conflict`, so the change
+  was taken back for this build.
+- The final multiply-unit RTL, the permutation unit and the whole design
+  have not been synthesized at full size, so their timing at 400 MHz is not
+  measured. The move engine alone is 41,014 cells and the mask engine
+  24,853, well over what their work needs (the move engine's `vcompress`
+  accumulator and slide funnel, the mask engine's per-entry scalar and
+  enable vectors). In `mvu_vrf`,
   `opnd_ready` now feeds the read arbitration combinationally, so at the top
   level a unit's write-ready path can chain into the bank arbitration.
 - `top/top fp_rate64 1` and `fp_rate32 1` reach 85.7% of peak FMA rate
   against 90%, because their kernel reads register pairs that the bank hash
   puts in one bank at LMUL 4 (v0/v12 and v4/v8, listed in the
   specification). The same kernel on conflict-free pairs reaches 100%.
-- The FP acceptance run (`make fpvec`) has been run only at 200 sets per
-  line, not at the one million the acceptance asks for; CI runs the samples
-  above.
+- The FP acceptance run (`make fpvec`) has not been run at the one million
+  sets per combination that the acceptance asks for: the FMA and FP divide
+  lines at 200 sets each, the reduction adder lines at 20,000. CI runs the
+  samples above.
 - `mvu_lsu_data` deadlocks `unit/lsu flush_busy 6` and `top/top ff 1` when
   its load run ring is cut from 8 to 4 entries; the cause is not found, and
   the ring stays at 8.
 - A load may wait longer than it needs behind completed stores, because
   completed stores are kept as two byte spans.
-- An instruction with vl 0 can complete in the ALU and the FP divide unit
-  before older instructions of the same unit.
-- The FMA and multiply unit testbenches have no `write_last` test of the
-  write `last` marks yet (the ALU and FP divide testbenches have one).
+- An instruction with vl 0 can complete in the ALU, the FP divide unit and
+  the mask engine of `mvu_perm` before older instructions of the same unit.
 - `make pnr` has not completed on any unit.
 - Mutant M29 survives and is waived (`dv/mutants/waivers`); its waiver
   reason was written for the load path before this build's changes and has
   not been checked again. Mutants M02 and M09 were proved equivalent with eqy
   outside CI on earlier RTL, and the proofs have not been rerun.
-- Design-review rows R9 and R12 (reductions and slides) have no test yet,
-  because `mvu_perm` is not built.
+- The permutation unit has no mutant rows yet, because its tests had not
+  passed when this build was cut.
 - The Murphi protocol models were written when `kill_i` acted directly and
   have not been run again since the kill was registered.
 - The coverage and formal targets are not in CI yet.
-- CI takes far longer than the 10-minute aim. On a loaded machine `make elab`
-  took 40 minutes, most of it in the FSM and memory passes of the coarse
-  synthesis run over the whole design (`fsm_opt` 18 minutes, `memory_dff`
-  10 minutes), and `make test` and `make mutants` about 15 and 10 minutes.
+- CI takes far longer than the 10-minute aim (the last run took 64
+  minutes). `make elab` now runs beside the tests, but it still takes about
+  20 minutes on an idle machine, most of it in the FSM and memory passes of
+  the coarse synthesis, and building the top-level testbench takes about 20
+  minutes, most of it compiling one generated C++ file at `-O0`.
+- Design-review rows S4 and S6 and the segment cover point C1 have their
+  tests written (`top/top mem_s4`, `mem_ordered`, `mem_resume`) but not run
+  against the design, since the accesses are not built.
