@@ -3,6 +3,10 @@ package mvu_tb_pkg;
   import mvu_pkg::*;
   import mvu_ref_pkg::*;
 
+  // The item builders carry no_inline_task. Verilator otherwise copies each
+  // one into every call site of every test, which made the testbench's test
+  // coroutine too large to compile in reasonable time.
+
   // Seeded generator, so a test replays exactly from +seed whatever the
   // simulator does with its own random state
   class tb_rand;
@@ -187,6 +191,7 @@ package mvu_tb_pkg;
 
   function automatic prog_item_t vec_item(bit [31:0] insn, bit [63:0] rs1, bit [63:0] rs2,
                                           string text);
+    /*verilator no_inline_task*/
     prog_item_t item;
     item.kind = IT_VEC;
     item.insn = insn;
@@ -205,6 +210,7 @@ package mvu_tb_pkg;
   endfunction
 
   function automatic prog_item_t unmap_item(bit [63:0] addr);
+    /*verilator no_inline_task*/
     prog_item_t item;
     item.kind = IT_UNMAP;
     item.addr = addr;
@@ -214,6 +220,7 @@ package mvu_tb_pkg;
 
   function automatic prog_item_t scalar_item(item_kind_e kind, bit [63:0] addr, int size,
                                              bit [63:0] data = '0);
+    /*verilator no_inline_task*/
     prog_item_t item;
     item.kind = kind;
     item.addr = addr;
@@ -240,6 +247,7 @@ package mvu_tb_pkg;
 
   // LMUL code from eighths: 1 -> mf8 ... 64 -> m8
   function automatic int lmul_code(int eighths);
+    /*verilator no_inline_task*/
     case (eighths)
       1: return 5;
       2: return 6;
@@ -252,6 +260,7 @@ package mvu_tb_pkg;
   endfunction
 
   function automatic string lmul_name(int code);
+    /*verilator no_inline_task*/
     case (code)
       5: return "mf8";
       6: return "mf4";
@@ -266,6 +275,7 @@ package mvu_tb_pkg;
 
   function automatic prog_item_t vsetvli(bit [4:0] rd, bit [4:0] rs1, bit [63:0] avl,
                                          bit [10:0] vtype_imm);
+    /*verilator no_inline_task*/
     bit [31:0] insn = {1'b0, vtype_imm, rs1, 3'b111, rd, OP_V};
     return vec_item(insn, avl, '0, $sformatf("vsetvli x%0d, x%0d(=%0d), e%0d, %s, %s, %s", rd,
                     rs1, avl, 8 << vtype_imm[5:3], lmul_name(vtype_imm[2:0]),
@@ -279,6 +289,7 @@ package mvu_tb_pkg;
   endfunction
 
   function automatic prog_item_t vsetivli(bit [4:0] rd, bit [4:0] uimm, bit [9:0] vtype_imm);
+    /*verilator no_inline_task*/
     bit [31:0] insn = {2'b11, vtype_imm, uimm, 3'b111, rd, OP_V};
     return vec_item(insn, '0, '0, $sformatf("vsetivli x%0d, %0d, vtype %h", rd, uimm,
                                                vtype_imm));
@@ -286,6 +297,7 @@ package mvu_tb_pkg;
 
   function automatic prog_item_t vsetvl(bit [4:0] rd, bit [4:0] rs1, bit [63:0] avl,
                                         bit [63:0] vtype_value);
+    /*verilator no_inline_task*/
     bit [31:0] insn = {7'b1000000, X_A1, rs1, 3'b111, rd, OP_V};
     return vec_item(insn, avl, vtype_value, $sformatf("vsetvl x%0d, x%0d(=%0d), vtype %h", rd,
                                                        rs1, avl, vtype_value));
@@ -293,27 +305,32 @@ package mvu_tb_pkg;
 
   function automatic bit [31:0] opv(bit [5:0] funct6, bit vm, int vs2, bit [4:0] field1,
                                     bit [2:0] funct3, int vd);
+    /*verilator no_inline_task*/
     return {funct6, vm, 5'(vs2), field1, funct3, 5'(vd), OP_V};
   endfunction
 
   function automatic string mask_text(bit vm);
+    /*verilator no_inline_task*/
     return vm ? "" : ", v0.t";
   endfunction
 
   function automatic prog_item_t op_vv(string name, bit [5:0] funct6, int vd, int vs2, int vs1,
                                        bit vm = 1'b1, bit [2:0] funct3 = F3_IVV);
+    /*verilator no_inline_task*/
     return vec_item(opv(funct6, vm, vs2, 5'(vs1), funct3, vd), '0, '0,
                     $sformatf("%s.vv v%0d, v%0d, v%0d%s", name, vd, vs2, vs1, mask_text(vm)));
   endfunction
 
   function automatic prog_item_t op_vx(string name, bit [5:0] funct6, int vd, int vs2,
                                        bit [63:0] x, bit vm = 1'b1, bit [2:0] funct3 = F3_IVX);
+    /*verilator no_inline_task*/
     return vec_item(opv(funct6, vm, vs2, X_A0, funct3, vd), x, '0,
                     $sformatf("%s.vx v%0d, v%0d, x10(=%h)%s", name, vd, vs2, x, mask_text(vm)));
   endfunction
 
   function automatic prog_item_t op_vi(string name, bit [5:0] funct6, int vd, int vs2,
                                        bit [4:0] imm, bit vm = 1'b1);
+    /*verilator no_inline_task*/
     return vec_item(opv(funct6, vm, vs2, imm, F3_IVI, vd), '0, '0,
                     $sformatf("%s.vi v%0d, v%0d, %0d%s", name, vd, vs2, $signed(imm),
                               mask_text(vm)));
@@ -321,28 +338,33 @@ package mvu_tb_pkg;
 
   // vmerge / vmv.v.* share funct6 010111: vm=1 with vs2=0 is vmv
   function automatic prog_item_t vmv_vi(int vd, bit [4:0] imm);
+    /*verilator no_inline_task*/
     return vec_item(opv(F6_VMERGE, 1'b1, 0, imm, F3_IVI, vd), '0, '0,
                     $sformatf("vmv.v.i v%0d, %0d", vd, $signed(imm)));
   endfunction
 
   function automatic prog_item_t vmv_vx(int vd, bit [63:0] x);
+    /*verilator no_inline_task*/
     return vec_item(opv(F6_VMERGE, 1'b1, 0, X_A0, F3_IVX, vd), x, '0,
                     $sformatf("vmv.v.x v%0d, x10(=%h)", vd, x));
   endfunction
 
   function automatic prog_item_t vmv_vv(int vd, int vs1);
+    /*verilator no_inline_task*/
     return vec_item(opv(F6_VMERGE, 1'b1, 0, 5'(vs1), F3_IVV, vd), '0, '0,
                     $sformatf("vmv.v.v v%0d, v%0d", vd, vs1));
   endfunction
 
   // vmv<nr>r.v v<vd>, v<vs2>
   function automatic prog_item_t vmvnr(int vd, int vs2, int nr);
+    /*verilator no_inline_task*/
     return vec_item(opv(F6_VMVNR, 1'b1, vs2, 5'(nr - 1), F3_IVI, vd), '0, '0,
                     $sformatf("vmv%0dr.v v%0d, v%0d", nr, vd, vs2));
   endfunction
 
   // vzext/vsext.vf<div>
   function automatic prog_item_t vext(bit sign, int div, int vd, int vs2, bit vm = 1'b1);
+    /*verilator no_inline_task*/
     bit [4:0] code;
     case (div)
       8: code = 5'b00010;
@@ -356,6 +378,7 @@ package mvu_tb_pkg;
   endfunction
 
   function automatic bit [2:0] width_code(int eew);
+    /*verilator no_inline_task*/
     case (eew)
       8: return 3'd0;
       16: return 3'd5;
@@ -366,6 +389,7 @@ package mvu_tb_pkg;
 
   function automatic prog_item_t vload(int eew, int vd, bit [63:0] base, bit vm = 1'b1,
                                        bit [4:0] lumop = LUMOP_UNIT, int nf = 0);
+    /*verilator no_inline_task*/
     bit [31:0] insn = {3'(nf), 1'b0, 2'b00, vm, lumop, X_A0, width_code(eew), 5'(vd),
                        OP_LOAD_FP};
     string name;
@@ -381,6 +405,7 @@ package mvu_tb_pkg;
 
   function automatic prog_item_t vstore(int eew, int vs3, bit [63:0] base, bit vm = 1'b1,
                                         bit [4:0] sumop = LUMOP_UNIT, int nf = 0);
+    /*verilator no_inline_task*/
     bit [31:0] insn = {3'(nf), 1'b0, 2'b00, vm, sumop, X_A0, width_code(eew), 5'(vs3),
                        OP_STORE_FP};
     string name;
@@ -394,22 +419,27 @@ package mvu_tb_pkg;
   endfunction
 
   function automatic prog_item_t vlm(int vd, bit [63:0] base);
+    /*verilator no_inline_task*/
     return vload(8, vd, base, 1'b1, LUMOP_MASK);
   endfunction
 
   function automatic prog_item_t vsm(int vs3, bit [63:0] base);
+    /*verilator no_inline_task*/
     return vstore(8, vs3, base, 1'b1, LUMOP_MASK);
   endfunction
 
   function automatic prog_item_t vl_whole(int nregs, int eew, int vd, bit [63:0] base);
+    /*verilator no_inline_task*/
     return vload(eew, vd, base, 1'b1, LUMOP_WHOLE, nregs - 1);
   endfunction
 
   function automatic prog_item_t vs_whole(int nregs, int vs3, bit [63:0] base);
+    /*verilator no_inline_task*/
     return vstore(8, vs3, base, 1'b1, LUMOP_WHOLE, nregs - 1);
   endfunction
 
   function automatic string csr_name(bit [11:0] csr);
+    /*verilator no_inline_task*/
     case (csr)
       CSR_VSTART: return "vstart";
       CSR_VXSAT: return "vxsat";
@@ -425,6 +455,7 @@ package mvu_tb_pkg;
   // funct3: 1 csrrw, 2 csrrs, 3 csrrc, 5..7 the immediate forms
   function automatic prog_item_t csr_op(bit [2:0] funct3, bit [4:0] rd, bit [11:0] csr,
                                         bit [4:0] rs1_or_imm, bit [63:0] rs1_value = '0);
+    /*verilator no_inline_task*/
     string names[8] = '{"?", "csrrw", "csrrs", "csrrc", "?", "csrrwi", "csrrsi", "csrrci"};
     bit [31:0] insn = {csr, rs1_or_imm, funct3, rd, OP_SYSTEM};
     return vec_item(insn, rs1_value, '0, funct3[2] ?
@@ -434,14 +465,17 @@ package mvu_tb_pkg;
   endfunction
 
   function automatic prog_item_t csrr(bit [11:0] csr);
+    /*verilator no_inline_task*/
     return csr_op(3'd2, X_T0, csr, 5'd0);
   endfunction
 
   function automatic prog_item_t csrwi(bit [11:0] csr, bit [4:0] imm);
+    /*verilator no_inline_task*/
     return csr_op(3'd5, 5'd0, csr, imm);
   endfunction
 
   function automatic prog_item_t csrw(bit [11:0] csr, bit [63:0] value);
+    /*verilator no_inline_task*/
     return csr_op(3'd1, 5'd0, csr, X_A0, value);
   endfunction
 

@@ -162,6 +162,8 @@ module tb_top
   // model sees the same value at the rising edge.
   always #5 clk = ~clk;
 
+  longint program_deadline = -1;
+
   always @(negedge clk) begin
     if (env != null) begin
       env.cycle++;
@@ -169,6 +171,10 @@ module tb_top
         report_waiting();
         env.fail($sformatf("watchdog: no progress for %0d cycles at program item %0d of %0d",
                            env.watchdog_cycles, env.pc, env.prog.size()));
+      end
+      if (!env.failed && program_deadline >= 0 && env.cycle > program_deadline) begin
+        report_waiting();
+        env.fail("program did not finish in time");
       end
     end
   end
@@ -284,15 +290,12 @@ module tb_top
     repeat (count) @(posedge clk);
   endtask
 
+  // The time limit of run_program is checked at the clock, so that the stall
+  // report is not inlined into every test that runs a program
   task automatic run_program(int limit = 2_000_000);
-    longint start = env.cycle;
-    do begin
-      @(posedge clk);
-      if (env.cycle - start > longint'(limit)) begin
-        report_waiting();
-        env.fail("program did not finish in time");
-      end
-    end while (!env.done);
+    program_deadline = env.cycle + longint'(limit);
+    do @(posedge clk); while (!env.done);
+    program_deadline = -1;
   endtask
 
   // Reset in the middle of traffic. Everything in flight is lost, so the
