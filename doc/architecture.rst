@@ -866,9 +866,10 @@ is younger than the trap and is flushed.
 register write of a load in the flush cycle, for any slot. Units drive
 ``prepass``, ``cpl`` and ``moved`` from registers, so in the flush cycle one
 of them may report a slot that the same flush removes. ``mvu_seq`` ignores
-such reports. Operand requests of a flushed slot may still be presented on a
-requester channel after the flush, and ``mvu_seq`` accepts and drops them,
-or the unit withdraws them.
+such reports. An operand request of a flushed slot that is still presented
+in the flush cycle is dropped untaken and must be gone in the next cycle,
+because ``mvu_seq`` checks that every presented request names a valid slot. For the same reason a unit never completes a slot while one of its
+requests is still presented.
 
 Committed instructions complete and respond. ``kill_done_o`` comes once the
 retire table is empty and no TLB request is outstanding at all
