@@ -655,20 +655,28 @@ result and flags do not depend on order. The ordered sums send every element
 to one accumulator that starts from vs1[0], so they take FADD_STAGES + 2
 cycles per active element.
 
-The move engine holds up to two instructions. Slides stream the source
-through a byte funnel that keeps the group read by the previous step, so they
-write one destination group per cycle. A slide-up by OFFSET starts at
-destination group q = OFFSET x SEW / 256 and reads source group d - q for
-destination group d, in group order. A slide-down reads group q once to prime
-the funnel and then group q + d + 1 for destination group d, a lead of q + 1
-groups, and source bytes past VLMAX read as zero. ``vrgather`` and
-``vrgatherei16`` first copy the source register group into a buffer with one
-copy per lane (four 16 x 256-bit RAMs), then read one index group per
-destination group and one element per lane per cycle. The .vx and .vi forms
-copy only the group that holds the selected element. ``vcompress`` reads one
-source group per cycle, packs the selected bytes towards byte 0 and appends
-them to an accumulator that is written when it fills, and once more at the
-end. Gather and compress reads never carry ``last``.
+The move engine holds up to two instructions. Slides and ``vcompress`` share
+a two-stage path. The first stage is a compaction network that moves the kept
+bytes of a group down towards byte 0. ``vcompress`` keeps the bytes that its
+vs1 mask selects (vs1 is read with every step), and a slide keeps every
+source byte except those past VLMAX of a fractional group, which become zero.
+The second stage rotates the group by a byte amount and merges it with the
+bytes held from the step before. A slide rotates each source group by its
+offset and holds it for the next destination group, so slides write one
+destination group per cycle. A slide-up by OFFSET starts at destination group
+q = OFFSET x SEW / 256 and reads source group d - q for destination group d,
+in group order. A slide-down reads group q once to prime the funnel and then
+group q + d + 1 for destination group d, a lead of q + 1 groups.
+``vcompress`` rotates each packed group up to the fill level of its
+accumulator and writes the accumulator when it fills, and once more at the
+end, at one source group per cycle.
+
+``vrgather`` and ``vrgatherei16`` first copy the source register group into a
+buffer with one copy per lane (four 16 x 256-bit RAMs). Each index group then
+stays on the operand channel while every lane reads one element per cycle,
+and it is taken with the last read. The .vx and .vi forms copy only the group
+that holds the selected element. Gather and compress reads never carry
+``last``.
 
 The mask engine steps one mask group (256 bits) per request for the mask
 logic, ``vcpop``, ``vfirst`` and ``vmsbf``/``vmsif``/``vmsof``, and one

@@ -4,6 +4,7 @@ rtl/mvu_issue_pkg.sv
 rtl/mvu_fma_pkg.sv
 rtl/mvu_fdiv_pkg.sv
 rtl/mvu_perm_pkg.sv
+rtl/mvu_perm_move_pkg.sv
 rtl/mvu_fifo.sv
 rtl/mvu_ram_1r1w.sv
 rtl/mvu_lzc.sv
@@ -43,6 +44,10 @@ rtl/mvu_perm_fadd.sv
 rtl/mvu_perm_fwiden.sv
 rtl/mvu_perm_red_alu.sv
 rtl/mvu_perm_red.sv
+rtl/mvu_perm_move_step.sv
+rtl/mvu_perm_move_pack.sv
+rtl/mvu_perm_move_funnel.sv
+rtl/mvu_perm_move_gather.sv
 rtl/mvu_perm_move.sv
 rtl/mvu_perm_mask.sv
 rtl/mvu_perm.sv

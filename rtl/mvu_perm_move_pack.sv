@@ -1,0 +1,160 @@
+// First stage of the funnel path. vcompress keeps the elements of one source
+// group that its vs1 mask selects and closes them up towards byte 0: a kept
+// byte moves down by the number of dropped bytes below it, one bit of that
+// distance per level from the lowest, so two kept bytes never meet. Slides
+// pass through the same network with every source byte kept except those past
+// VLMAX of a fractional group, which leave as zero.
+`include "mvu_assert.svh"
+
+module mvu_perm_move_pack
+  import mvu_pkg::*;
+  import mvu_perm_move_pkg::*;
+(
+  input logic clk_i,
+  // verilator lint_off SYNCASYNCNET
+  input logic rst_ni,
+  // verilator lint_on SYNCASYNCNET
+
+  input logic        take_i,
+  input opnd_t       opnd_i,
+  input move_entry_t entry_i,
+  input logic        advance_i,
+
+  output logic                   valid_o,
+  output logic [    GROUP_W-1:0] data_o,
+  output logic [  MOVE_BYTE_W:0] count_o,
+  output logic [MASK_STEP_W-1:0] active_o,
+  output logic [MOVE_STEP_W-1:0] step_o,
+  output logic                   entry_ptr_o,
+  output logic                   slide_o,
+  output logic                   pre_o,
+  output logic                   fresh_o,
+  output logic                   final_o
+);
+
+  logic                   valid_q;
+  logic [    GROUP_W-1:0] data_q;
+  logic [  MOVE_BYTE_W:0] count_q;
+  logic [MASK_STEP_W-1:0] active_q;
+  logic [MOVE_STEP_W-1:0] step_q;
+  logic                   entry_ptr_q;
+  logic                   slide_q;
+  logic                   pre_q;
+  logic                   fresh_q;
+  logic                   final_q;
+
+  logic                   slide;
+  logic [    GROUP_W-1:0] data;
+  logic [  MOVE_BYTE_W:0] count;
+  logic [MASK_STEP_W-1:0] active;
+
+  assign slide = (move_kind_e'(opnd_i.ctx[CTX_KIND+:2]) != MOVE_COMPRESS);
+
+  always_comb begin
+    logic [MOVE_STEP_W-1:0] step;
+    logic [7:0] elem_base;
+    logic [MASK_STEP_W-1:0] body;
+    logic [MASK_STEP_W-1:0] chosen;
+    logic [GROUP_BYTES-1:0] keep;
+    logic [MOVE_BYTE_W:0] sum[GROUP_BYTES];
+    logic [MOVE_BYTE_W:0] drop_below[GROUP_BYTES];
+    logic [7:0] bytes[GROUP_BYTES];
+    logic [GROUP_BYTES-1:0] live;
+
+    step = opnd_i.ctx[CTX_STEP+:MOVE_STEP_W];
+    elem_base = 8'(step) << elem_log(entry_i.sew);
+    body = body_elems(entry_i.sew, step, entry_i.vl, entry_i.lower);
+    active = entry_i.vm ? body : body & opnd_i.mask;
+    chosen = MASK_STEP_W'(opnd_i.a >> elem_base) & body;
+    if (slide) begin
+      for (int index = 0; index < GROUP_BYTES; index++) begin
+        keep[index] = opnd_i.ctx[CTX_SOURCE] && ((MOVE_BYTE_W + 1)'(index) < entry_i.src_bytes);
+      end
+    end else begin
+      keep = byte_enables(chosen, entry_i.sew);
+    end
+
+    // Dropped bytes up to each byte, as a Sklansky prefix count
+    for (int index = 0; index < GROUP_BYTES; index++) begin
+      sum[index] = (MOVE_BYTE_W + 1)'(!keep[index]);
+    end
+    for (int level = 0; level < MOVE_BYTE_W; level++) begin
+      for (int index = 0; index < GROUP_BYTES; index++) begin
+        if (index[level]) begin
+          sum[index] = sum[index] + sum[((index>>level)<<level)-1];
+        end
+      end
+    end
+    for (int index = 0; index < GROUP_BYTES; index++) begin
+      drop_below[index] = sum[index] - (MOVE_BYTE_W + 1)'(!keep[index]);
+      bytes[index] = opnd_i.b[8*index+:8];
+      live[index] = keep[index];
+    end
+    count = (MOVE_BYTE_W + 1)'(GROUP_BYTES) - sum[GROUP_BYTES-1];
+
+    // Two kept bytes never land on the same place, so each level is an OR of
+    // the byte that stays and the byte that moves in, and a byte that leaves
+    // or was dropped reads as zero
+    for (int level = 0; level < MOVE_BYTE_W; level++) begin
+      for (int index = 0; index < GROUP_BYTES; index++) begin
+        logic stay;
+        logic arrive;
+        stay = live[index] && !drop_below[index][level];
+        arrive = (index + (1 << level) < GROUP_BYTES) && live[index+(1<<level)] &&
+            drop_below[index+(1<<level)][level];
+        bytes[index] = ({8{stay}} & bytes[index]) |
+            ({8{arrive}} & ((index + (1 << level) < GROUP_BYTES) ? bytes[index+(1<<level)] : 8'd0));
+        drop_below[index] = ({(MOVE_BYTE_W + 1){stay}} & drop_below[index]) |
+            ({(MOVE_BYTE_W + 1){arrive}} & ((index + (1 << level) < GROUP_BYTES) ?
+                                            drop_below[index+(1<<level)] : '0));
+        live[index] = stay || arrive;
+      end
+    end
+
+    for (int index = 0; index < GROUP_BYTES; index++) begin
+      data[8*index+:8] = bytes[index];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= 1'b0;
+    end else if (!valid_q || advance_i) begin
+      valid_q <= take_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take_i) begin
+      data_q <= data;
+      count_q <= count;
+      active_q <= active;
+      step_q <= opnd_i.ctx[CTX_STEP+:MOVE_STEP_W];
+      entry_ptr_q <= opnd_i.ctx[CTX_ENTRY];
+      slide_q <= slide;
+      pre_q <= opnd_i.ctx[CTX_PRE];
+      fresh_q <= opnd_i.ctx[CTX_FRESH];
+      final_q <= opnd_i.ctx[CTX_FINAL];
+    end
+  end
+
+  assign valid_o = valid_q;
+  assign data_o = data_q;
+  assign count_o = count_q;
+  assign active_o = active_q;
+  assign step_o = step_q;
+  assign entry_ptr_o = entry_ptr_q;
+  assign slide_o = slide_q;
+  assign pre_o = pre_q;
+  assign fresh_o = fresh_q;
+  assign final_o = final_q;
+
+  // Entry and operand fields of the other datapaths
+  logic unused_fields;
+  assign unused_fields = ^{entry_i, opnd_i};
+
+  `MVU_ASSERT(TakeWhenFree, take_i |-> !valid_q || advance_i, clk_i, rst_ni)
+  `MVU_ASSERT(AdvanceWhenValid, advance_i |-> valid_q, clk_i, rst_ni)
+  `MVU_ASSERT(CountFits, valid_q |-> count_q <= (MOVE_BYTE_W + 1)'(GROUP_BYTES), clk_i, rst_ni)
+
+endmodule
