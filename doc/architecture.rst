@@ -518,8 +518,16 @@ A plain "register modulo 4" mapping would make every aligned pair conflict
 from LMUL 4 up, because aligned groups share their low register bits.
 
 The operand arbiter grants each bank to the oldest requesting slot
-(``slot_older``), so a younger instruction never starves an older one. v0 is
-kept as a shadow copy beside the banks. A masked step gets its 32 mask bits
+(``slot_older``), so a younger instruction never starves an older one. Each
+requester bids only while its two-entry operand queue has room after this
+cycle. A unit's ``opnd_ready`` can depend on its own write handshake in the
+same cycle, so the bids do not wait for it. A requester with a full queue bids
+as if its head beat leaves, and when the beat stays the grant is dropped and
+the read is made again. If the unit held its beat in the previous cycle, such
+a bid yields to every other bid, so a stalled unit only takes banks that no
+other requester wants.
+
+v0 is kept as a shadow copy beside the banks. A masked step gets its 32 mask bits
 with its operands and needs no bank read for them. v0 is still scoreboarded
 like any other register. Writes from all units pass a write arbiter with one
 write per bank per cycle. ``mvu_fma`` and ``mvu_imul`` cannot stall their

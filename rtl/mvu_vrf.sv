@@ -61,8 +61,8 @@ module mvu_vrf
     RQ_FMA:  '{reads: 3'b111, max_ratio: {2'd0, 2'd1, 2'd1}, mask: 1'b1},
     // Widening conversions spread vs2
     RQ_FDIV: '{reads: 3'b011, max_ratio: {2'd0, 2'd1, 2'd0}, mask: 1'b1},
-    // Widening reductions spread vs2
-    RQ_PERM: '{reads: 3'b111, max_ratio: {2'd0, 2'd1, 2'd0}, mask: 1'b1},
+    // vs1 and vs2 only, widening reductions spread vs2
+    RQ_PERM: '{reads: 3'b011, max_ratio: {2'd0, 2'd1, 2'd0}, mask: 1'b1},
     // Index and mask reads of the pre-pass and the data phase
     RQ_LPX:  '{reads: 3'b001, max_ratio: {2'd0, 2'd0, 2'd0}, mask: 1'b1},
     RQ_LDX:  '{reads: 3'b001, max_ratio: {2'd0, 2'd0, 2'd0}, mask: 1'b1},
@@ -77,6 +77,8 @@ module mvu_vrf
 
   logic [     SLOT_W-1:0] head_slot    [   NUM_RQ];
   logic [   NumOpnds-1:0] need         [   NUM_RQ];
+  logic [     NUM_RQ-1:0] room;
+  logic [     NUM_RQ-1:0] yield_bid;
   logic [GROUP_IDX_W-1:0] need_group   [   NUM_RQ] [ NumOpnds];
   logic [   NumOpnds-1:0] grant        [   NUM_RQ];
 
@@ -131,6 +133,8 @@ module mvu_vrf
       .rq_i        (rq_i[rq]),
       .head_slot_o (head_slot[rq]),
       .need_o      (need[rq]),
+      .room_o      (room[rq]),
+      .yield_o     (yield_bid[rq]),
       .need_group_o(need_group[rq]),
       .grant_i     (grant[rq]),
       .bank_data_i (bank_data),
@@ -168,6 +172,8 @@ module mvu_vrf
     .slot_older_i(slot_older_i),
     .slot_i      (head_slot),
     .need_i      (need),
+    .room_i      (room),
+    .yield_i     (yield_bid),
     .group_i     (need_group),
     .grant_o     (grant),
     .rd_en_o     (rd_en),

@@ -1,4 +1,5 @@
-// Oldest-slot-first pick for several resources at once, lower index on a tie
+// Oldest-slot-first pick for several resources at once, lower index on a tie.
+// A yielding requester gives way to every one that does not yield.
 `include "mvu_assert.svh"
 
 module mvu_vrf_age_arb
@@ -11,6 +12,7 @@ module mvu_vrf_age_arb
   input  logic                 rst_ni,
   input  logic [NUM_SLOTS-1:0] slot_older_i[NUM_SLOTS],
   input  logic [   SLOT_W-1:0] slot_i      [  NUM_REQ],
+  input  logic [  NUM_REQ-1:0] yield_i,
   input  logic [  NUM_REQ-1:0] bid_i       [  NUM_RES],
   output logic [  NUM_REQ-1:0] win_o       [  NUM_RES]
 );
@@ -18,18 +20,18 @@ module mvu_vrf_age_arb
   logic [NUM_SLOTS-1:0] older_row[NUM_REQ];
   logic [  NUM_REQ-1:0] beaten_by[NUM_REQ];
 
-  // Requester order, shared by every resource. q beats r when its slot is
-  // older, or when neither slot claims to be older and q has the lower index.
-  // Even an inconsistent age matrix then never yields two winners, at worst
-  // none.
+  // Requester order, shared by every resource. Within one yield class q
+  // beats r when its slot is older, or when neither slot claims to be older
+  // and q has the lower index. Even an inconsistent age matrix then never
+  // gives two winners, at worst none.
   always_comb begin
     for (int r = 0; r < NUM_REQ; r++) begin
       older_row[r] = slot_older_i[slot_i[r]];
     end
     for (int r = 0; r < NUM_REQ; r++) begin
       for (int q = 0; q < NUM_REQ; q++) begin
-        beaten_by[r][q] = (q != r) &&
-            (older_row[r][slot_i[q]] || (!older_row[q][slot_i[r]] && q < r));
+        beaten_by[r][q] = (q != r) && ((yield_i[r] && !yield_i[q]) || (yield_i[r] == yield_i[q] &&
+            (older_row[r][slot_i[q]] || (!older_row[q][slot_i[r]] && q < r))));
       end
     end
   end

@@ -4,7 +4,10 @@
 // beat is pushed the cycle after the last read with its mask window from the
 // v0 shadow. Only the operands, spreading and mask of the requester's row are
 // built. Room counts this cycle's pop, so two entries keep one beat per cycle
-// flowing while rq_ready stays registered.
+// flowing while rq_ready stays registered. The unit's operand ready arrives
+// late, so the bids assume that the head beat leaves, and a grant that finds
+// no room after all is dropped and its reads asked for again. While the unit
+// holds its beat, such bids yield to every other requester.
 `include "mvu_assert.svh"
 
 module mvu_vrf_collect
@@ -35,6 +38,8 @@ module mvu_vrf_collect
   // Operand arbiter
   output logic [     SLOT_W-1:0] head_slot_o,
   output logic [   NumOpnds-1:0] need_o,
+  output logic                   room_o,
+  output logic                   yield_o,
   output logic [GROUP_IDX_W-1:0] need_group_o[NumOpnds],
   input  logic [   NumOpnds-1:0] grant_i,
 
@@ -54,7 +59,6 @@ module mvu_vrf_collect
   output rd_done_t                   rd_done_o
 );
 
-  localparam int unsigned CountW = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned GroupShift = $clog2(GROUP_W);
   localparam int unsigned NumMaskWords = VLEN / MASK_STEP_W;
   localparam int unsigned MaskWordShift = $clog2(MASK_STEP_W);
@@ -77,9 +81,13 @@ module mvu_vrf_collect
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic rq_ready_d, rq_ready_q;
+  logic                        stall_q;
+  logic                        room_hold;
+  logic                        room_pop;
+  logic      [   NumOpnds-1:0] taken;
   logic                        accept;
   op_req_t                     head;
-  opnd_sel_t                   head_sel         [NumOpnds];
+  opnd_sel_t                   head_sel       [NumOpnds];
   logic                        head_live;
   logic                        room;
   logic      [   NumOpnds-1:0] pending;
@@ -89,19 +97,18 @@ module mvu_vrf_collect
   logic                        push;
   // Only spread operands look at the collector's selectors
   /* verilator lint_off UNUSEDSIGNAL */
-  opnd_sel_t                   coll_sel         [NumOpnds];
+  opnd_sel_t                   coll_sel       [NumOpnds];
   /* verilator lint_on UNUSEDSIGNAL */
-  opnd_sel_t                   beat_sel         [NumOpnds];
+  opnd_sel_t                   beat_sel       [NumOpnds];
   logic      [   NumOpnds-1:0] fill;
   // Rows without operands leave the fill data unused
   /* verilator lint_off UNUSEDSIGNAL */
-  logic      [    GROUP_W-1:0] fill_data        [NumOpnds];
+  logic      [    GROUP_W-1:0] fill_data      [NumOpnds];
   /* verilator lint_on UNUSEDSIGNAL */
   logic      [      DataW-1:0] fill_packed;
   logic      [   NumOpnds-1:0] present;
   logic      [MASK_STEP_W-1:0] beat_mask;
   logic      [ NUM_GROUPS-1:0] release_groups;
-  logic      [     CountW-1:0] queue_count_next;
 
   // Head of the requester
   assign accept = rq_valid_i && rq_ready_q;
@@ -122,12 +129,14 @@ module mvu_vrf_collect
   end
 
   // A request starts once the entry it will fill is free after this cycle.
-  // Its later reads land in the same entry, which stays free.
-  assign room = 32'(queue_count_next) < QUEUE_DEPTH;
-
+  // Its later reads land in the same entry, which stays free. Bids count on
+  // the head beat leaving, and grants are kept only with room.
   assign head_slot_o = head.slot;
-  assign need_o = (head_live && room) ? pending : '0;
-  assign remaining = pending & ~grant_i;
+  assign need_o = head_live ? pending : '0;
+  assign room_o = room_pop;
+  assign yield_o = stall_q && !room_hold;
+  assign taken = room ? grant_i : '0;
+  assign remaining = pending & ~taken;
   assign head_done = head_live && room && remaining == '0;
 
   // Next state
@@ -142,11 +151,13 @@ module mvu_vrf_collect
       coll_pending_q <= '0;
       beat_valid_q <= 1'b0;
       rq_ready_q <= 1'b0;
+      stall_q <= 1'b0;
     end else begin
       coll_valid_q <= coll_valid_d;
       coll_pending_q <= coll_pending_d;
       beat_valid_q <= beat_valid_d;
       rq_ready_q <= rq_ready_d;
+      stall_q <= opnd_valid_o && !opnd_ready_i;
     end
   end
 
@@ -177,13 +188,13 @@ module mvu_vrf_collect
         if (!rst_ni) begin
           capture_valid_q <= 1'b0;
         end else begin
-          capture_valid_q <= grant_i[opnd];
+          capture_valid_q <= taken[opnd];
         end
       end
 
       // One-hot bank of the read
       always_ff @(posedge clk_i) begin
-        if (grant_i[opnd]) begin
+        if (taken[opnd]) begin
           capture_bank_q <= NUM_BANKS'(1) << bank_of(head_sel[opnd].group);
         end
       end
@@ -329,7 +340,9 @@ module mvu_vrf_collect
     .pop_ctx_o     (opnd_ctx_o),
     .pop_data_o    (opnd_data_o),
     .pop_mask_o    (opnd_mask_o),
-    .count_next_o  (queue_count_next)
+    .room_o        (room),
+    .room_hold_o   (room_hold),
+    .room_pop_o    (room_pop)
   );
 
   // Requests stay inside the row
@@ -358,7 +371,9 @@ module mvu_vrf_collect
   `MVU_ASSERT(MaskBaseAligned, accept && rq_i.mask_valid |-> rq_i.mask_base[1:0] == 2'b00, clk_i,
               rst_ni)
   `MVU_ASSERT(AcceptOnlyWhenCollectorEmpty, accept |-> !coll_valid_q, clk_i, rst_ni)
-  `MVU_ASSERT(GrantOnlyWithRoom, grant_i != '0 |-> room, clk_i, rst_ni)
+  `MVU_ASSERT(GrantOnlyWithRoom, grant_i != '0 |-> room_pop, clk_i, rst_ni)
+  `MVU_ASSERT(YieldOnlyAfterStall, yield_o |-> stall_q, clk_i, rst_ni)
+  `MVU_COVER(GrantDropped, grant_i != '0 && !room, clk_i, rst_ni)
   // The sequencer withdraws a waiting request in the cycle its slot is flushed
   `MVU_ASSERT(RequestStable, rq_valid_i && !rq_ready_o && !slot_flushed(rq_i.slot
                              ) |=> rq_valid_i && $stable(rq_i) || slot_flushed($past(rq_i.slot)),

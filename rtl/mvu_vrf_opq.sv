@@ -1,9 +1,10 @@
-// Operand queue of one requester. The entry at the tail is assembled in
-// place: each operand is written there in the cycle after its bank read, and
-// the push adds slot, ctx, mask and the operands present and makes the entry
-// visible. Absent operands read as zero through the output select, so they
-// are never written. A flush marks the beats of flushed slots dead in place,
-// and a dead beat at the head is dropped without being presented.
+// Operand queue of one requester, head always at position 0. The position
+// after the last visible beat is assembled in place: each operand is written
+// there in the cycle after its bank read, and the push adds slot, ctx and mask
+// and makes the beat visible. A pop moves every position down by one, so the
+// outputs need no select. Operands a request leaves out are cleared at the
+// push and read as zero. A flush marks the beats of flushed slots dead in
+// place, and a dead beat at the head is dropped without being presented.
 `include "mvu_assert.svh"
 
 module mvu_vrf_opq
@@ -24,7 +25,7 @@ module mvu_vrf_opq
   input logic   rst_ni,
   input flush_t flush_i,
 
-  // Assembly of the tail entry. Rows without operands or mask bits leave
+  // Assembly of the next entry. Rows without operands or mask bits leave
   // those inputs unused.
   /* verilator lint_off UNUSEDSIGNAL */
   input logic [   NumOpnds-1:0] fill_i,
@@ -42,63 +43,78 @@ module mvu_vrf_opq
   output logic [      CTX_W-1:0] pop_ctx_o,
   output logic [      DataW-1:0] pop_data_o,
   output logic [MASK_STEP_W-1:0] pop_mask_o,
-  output logic [     CountW-1:0] count_next_o
+
+  // Room for one more entry after this cycle: with this cycle's pop, if the
+  // head beat stays, and if the head beat leaves
+  output logic room_o,
+  output logic room_hold_o,
+  output logic room_pop_o
 );
 
   logic [SLOT_W-1:0] slot_q[DEPTH];
   logic [ CTX_W-1:0] ctx_q [DEPTH];
   logic [DEPTH-1:0] dead_d, dead_q;
-  logic [DEPTH-1:0] head_d, head_q;
-  logic [DEPTH-1:0] tail_d, tail_q;
+  logic [DEPTH-1:0] flushed;
   logic [CountW-1:0] count_d, count_q;
-  logic head_dead;
-  logic pop;
+  logic             head_dead;
+  logic             pop;
+  // One-hot position of the entry in assembly, counted after this cycle's pop
+  logic [DEPTH-1:0] target;
+  logic [DEPTH-1:0] push_at;
 
-  // Pointers are one-hot, so entry selects need no decoding
-  function automatic logic [DEPTH-1:0] next_ptr(input logic [DEPTH-1:0] ptr);
-    return (DEPTH > 1) ? {ptr[DEPTH-2:0], ptr[DEPTH-1]} : ptr;
-  endfunction
-
-  assign head_dead   = (dead_q & head_q) != '0;
+  assign head_dead   = dead_q[0];
   assign pop_valid_o = count_q != '0 && !head_dead;
   assign pop         = count_q != '0 && (head_dead || pop_ready_i);
+  assign count_d     = count_q + CountW'(push_i) - CountW'(pop);
+
+  // Without a pop there is room unless the push fills the queue
+  assign room_hold_o = 32'(count_q) + 32'(push_i) < DEPTH;
+  assign room_pop_o  = room_hold_o || count_q != '0;
+  assign room_o      = room_hold_o || pop;
 
   always_comb begin
-    head_d  = pop ? next_ptr(head_q) : head_q;
-    tail_d  = push_i ? next_ptr(tail_q) : tail_q;
-    count_d = count_q + CountW'(push_i) - CountW'(pop);
-
-    // Dead marks
-    for (int entry = 0; entry < DEPTH; entry++) begin
-      dead_d[entry] = dead_q[entry] || (flush_i.valid && flush_i.slots[slot_q[entry]]);
+    for (int pos = 0; pos < DEPTH; pos++) begin
+      target[pos]  = 32'(count_q) == pos + 32'(pop);
+      push_at[pos] = push_i && target[pos];
+      flushed[pos] = dead_q[pos] || (flush_i.valid && flush_i.slots[slot_q[pos]]);
     end
-    dead_d &= ~(tail_q &{DEPTH{push_i}});
-  end
 
-  assign count_next_o = count_d;
+    // Dead marks move with their beats
+    for (int pos = 0; pos < DEPTH; pos++) begin
+      if (pop && pos + 1 < DEPTH) begin
+        dead_d[pos] = flushed[(pos+1)%DEPTH];
+      end else begin
+        dead_d[pos] = flushed[pos];
+      end
+    end
+    dead_d &= ~push_at;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_q  <= DEPTH'(1);
-      tail_q  <= DEPTH'(1);
       count_q <= '0;
       dead_q  <= '0;
     end else begin
-      head_q  <= head_d;
-      tail_q  <= tail_d;
       count_q <= count_d;
       dead_q  <= dead_d;
     end
   end
 
+  // Slot and ctx
   always_ff @(posedge clk_i) begin
-    for (int entry = 0; entry < DEPTH; entry++) begin
-      if (push_i && tail_q[entry]) begin
-        slot_q[entry] <= push_slot_i;
-        ctx_q[entry]  <= push_ctx_i;
+    for (int pos = 0; pos < DEPTH; pos++) begin
+      if (push_at[pos]) begin
+        slot_q[pos] <= push_slot_i;
+        ctx_q[pos]  <= push_ctx_i;
+      end else if (pop && pos + 1 < DEPTH) begin
+        slot_q[pos] <= slot_q[(pos+1)%DEPTH];
+        ctx_q[pos]  <= ctx_q[(pos+1)%DEPTH];
       end
     end
   end
+
+  assign pop_slot_o = slot_q[0];
+  assign pop_ctx_o  = ctx_q[0];
 
   // Operand fields of the row, packed in the order a, b, c
   if (NumRead == 0) begin : g_no_data
@@ -110,27 +126,32 @@ module mvu_vrf_opq
       localparam int unsigned Offset = (opnd > 0 ? 32'(READS[0]) : 0) +
           (opnd > 1 ? 32'(READS[1]) : 0);
 
-      logic [GROUP_W-1:0] data_q   [DEPTH];
-      logic [  DEPTH-1:0] present_q;
+      logic [GROUP_W-1:0] data_q[DEPTH];
+      logic [  DEPTH-1:0] load;
+      logic [  DEPTH-1:0] clear;
+      logic [  DEPTH-1:0] shift;
+      logic [  DEPTH-1:0] hold;
+
+      // One-hot selects per position, so each bit takes a single AND-OR
+      always_comb begin
+        for (int pos = 0; pos < DEPTH; pos++) begin
+          load[pos]  = fill_i[opnd] && target[pos];
+          clear[pos] = push_at[pos] && !push_present_i[opnd];
+          shift[pos] = !load[pos] && !clear[pos] && pop && pos + 1 < DEPTH;
+          hold[pos]  = !load[pos] && !clear[pos] && !shift[pos];
+        end
+      end
 
       always_ff @(posedge clk_i) begin
-        for (int entry = 0; entry < DEPTH; entry++) begin
-          if (fill_i[opnd] && tail_q[entry]) begin
-            data_q[entry] <= fill_data_i[Offset*GROUP_W+:GROUP_W];
-          end
-          if (push_i && tail_q[entry]) begin
-            present_q[entry] <= push_present_i[opnd];
-          end
+        for (int pos = 0; pos < DEPTH; pos++) begin
+          data_q[pos] <= ({GROUP_W{load[pos]}} & fill_data_i[Offset*GROUP_W+:GROUP_W]) |
+              ({GROUP_W{shift[pos]}} & data_q[(pos+1)%DEPTH]) | ({GROUP_W{hold[pos]}} & data_q[pos]);
         end
       end
 
-      always_comb begin
-        pop_data_o[Offset*GROUP_W+:GROUP_W] = '0;
-        for (int entry = 0; entry < DEPTH; entry++) begin
-          pop_data_o[Offset*GROUP_W+:GROUP_W] |=
-              (head_q[entry] && present_q[entry]) ? data_q[entry] : '0;
-        end
-      end
+      assign pop_data_o[Offset*GROUP_W+:GROUP_W] = data_q[0];
+
+      `MVU_ASSERT(FillNotCleared, (load & clear) == '0, clk_i, rst_ni)
     end
   end
 
@@ -138,38 +159,27 @@ module mvu_vrf_opq
     logic [MASK_STEP_W-1:0] mask_q[DEPTH];
 
     always_ff @(posedge clk_i) begin
-      for (int entry = 0; entry < DEPTH; entry++) begin
-        if (push_i && tail_q[entry]) begin
-          mask_q[entry] <= push_mask_i;
+      for (int pos = 0; pos < DEPTH; pos++) begin
+        if (push_at[pos]) begin
+          mask_q[pos] <= push_mask_i;
+        end else if (pop && pos + 1 < DEPTH) begin
+          mask_q[pos] <= mask_q[(pos+1)%DEPTH];
         end
       end
     end
 
-    always_comb begin
-      pop_mask_o = '0;
-      for (int entry = 0; entry < DEPTH; entry++) begin
-        pop_mask_o |= head_q[entry] ? mask_q[entry] : '0;
-      end
-    end
+    assign pop_mask_o = mask_q[0];
   end else begin : g_no_mask
     assign pop_mask_o = '0;
   end
 
-  always_comb begin
-    pop_slot_o = '0;
-    pop_ctx_o  = '0;
-    for (int entry = 0; entry < DEPTH; entry++) begin
-      pop_slot_o |= head_q[entry] ? slot_q[entry] : '0;
-      pop_ctx_o |= head_q[entry] ? ctx_q[entry] : '0;
-    end
-  end
-
   `MVU_ASSERT_INIT(DepthNonZero, DEPTH > 0)
-  `MVU_ASSERT(PointersOneHot, $onehot(head_q) && $onehot(tail_q), clk_i, rst_ni)
+  `MVU_ASSERT(CountInRange, 32'(count_q) <= DEPTH, clk_i, rst_ni)
   `MVU_ASSERT(NoOverflow, push_i |-> count_q != CountW'(DEPTH) || pop, clk_i, rst_ni)
   `MVU_ASSERT(FillFreeEntry, fill_i != '0 |-> count_q != CountW'(DEPTH), clk_i, rst_ni)
   `MVU_ASSERT(FillOnlyRead, (fill_i & ~READS) == '0, clk_i, rst_ni)
-  `MVU_ASSERT(DeadOnlyFlushed, pop_valid_o |-> (dead_q & head_q) == '0, clk_i, rst_ni)
+  `MVU_ASSERT(RoomMatchesCount, room_o == (32'(count_d) < DEPTH), clk_i, rst_ni)
+  `MVU_ASSERT(DeadOnlyFlushed, pop_valid_o |-> !dead_q[0], clk_i, rst_ni)
   `MVU_ASSERT(PushNotFlushed, push_i && flush_i.valid |-> !flush_i.slots[push_slot_i], clk_i,
               rst_ni)
 

@@ -7,10 +7,11 @@ module tb_vrf;
   localparam int GroupBits = 256;
   localparam int WatchdogCycles = 400_000;
 
-  // Requester rows: operands read (bit 0 is a), widest spread of a, b and c,
-  // and mask bits. A request never goes beyond its row.
+  // Requester rows as the specification lists them: operands read (bit 0 is
+  // a), widest spread of a, b and c, and mask bits. A request never goes
+  // beyond its row, because the register file builds nothing else.
   localparam bit [NumOpnds-1:0] RowReads[NUM_RQ] = '{
-      3'b011, 3'b111, 3'b111, 3'b011, 3'b111, 3'b001, 3'b001, 3'b000, 3'b001
+      3'b011, 3'b111, 3'b111, 3'b011, 3'b011, 3'b001, 3'b001, 3'b000, 3'b001
   };
   localparam int RowRatio[NUM_RQ][NumOpnds] = '{
       '{1, 3, 0},
@@ -136,6 +137,7 @@ module tb_vrf;
   logic      [NUM_BANKS-1:0] bank_set = '1;
   bit                        gen_enable = 0;
   bit                        verbose = 0;
+  bit                        hold_ready           [    NUM_RQ];
 
   // Register file model, 64 groups of 256 bits in the specified layout
   logic      [GroupBits-1:0] model                [NUM_GROUPS];
@@ -536,6 +538,7 @@ module tb_vrf;
       directed_q[r].delete();
       inst_active[r] = 0;
       prev_stall[r]  = 0;
+      hold_ready[r]  = 0;
       for (int k = 0; k < NumOpnds; k++) begin
         run_active[r][k] = 0;
         last_valid[r][k] = 0;
@@ -845,7 +848,7 @@ module tb_vrf;
     choose_flush();
     for (int r = 0; r < NUM_RQ; r++) begin
       if (!drv_valid[r]) generate_request(r, next, first_cycle);
-      ready_drv[r] = chance(p_ready);
+      ready_drv[r] = !hold_ready[r] && chance(p_ready);
     end
     for (int w = 0; w < NUM_WP; w++) begin
       if (!wdrv_valid[w]) generate_write(w, first_cycle);
@@ -1237,7 +1240,7 @@ module tb_vrf;
     recs[0].req.c = read_sel(g2);
     recs.push_back(slot_request(0));
     recs[1].req.a = read_sel(group_in_bank(bank, -1));
-    rqs = {4, 3};
+    rqs = {pick_requester(3'b111), 3};
     offsets = {0, 1};
     hand = {5, 3};
     run_batch(recs, rqs, offsets, hand);
@@ -1399,6 +1402,54 @@ module tb_vrf;
     if (n_beats - start != NUM_RQ * length) fail("the joint stream lost beats");
   endtask
 
+  // A requester whose unit holds its beat with a full queue bids on a pop
+  // that does not come. Such bids must give way, so a younger requester on
+  // the same bank still gets one beat per cycle, two cycles after each
+  // request.
+  task automatic test_stall(int rounds, int length);
+    int readers[$];
+    for (int r = 0; r < NUM_RQ; r++) if (RowReads[r][0]) readers.push_back(r);
+    for (int n = 0; n < rounds; n++) begin
+      int held;
+      int other;
+      int bank;
+      int base;
+      int start;
+      readers.shuffle();
+      held  = readers[0];
+      other = readers[1];
+      bank  = rnd(NUM_BANKS);
+      slot_seq[1] = ++age_counter;
+      slot_seq[2] = ++age_counter;
+      hold_ready[held] = 1;
+      start = n_beats;
+      base = cyc + 3;
+      for (int i = 0; i < 3; i++) begin
+        beat_rec rec;
+        rec = slot_request(1);
+        rec.req.a = read_sel(group_in_bank(bank, -1));
+        rec.present_cycle = base + i;
+        directed_q[held].push_back(rec);
+      end
+      for (int i = 0; i < length; i++) begin
+        beat_rec rec;
+        rec = slot_request(2);
+        rec.req.a = read_sel(group_in_bank(bank, -1));
+        rec.present_cycle = base + 4 + i;
+        rec.expect_accept = base + 4 + i;
+        rec.expect_beat   = base + 6 + i;
+        directed_q[other].push_back(rec);
+      end
+      while (drv_valid[other] || directed_q[other].size() != 0 || exp_q[other].size() != 0) begin
+        @(posedge clk);
+        if (cyc - base > length + 100) fail("younger requester did not drain");
+      end
+      hold_ready[held] = 0;
+      wait_idle(500);
+      if (n_beats - start != length + 3) fail("stall round lost beats");
+    end
+  endtask
+
   task automatic run_random(int cycles);
     int start;
     start = n_beats;
@@ -1470,6 +1521,10 @@ module tb_vrf;
       "latency": begin
         p_ready = 100;
         test_latency();
+      end
+      "stall": begin
+        p_ready = 100;
+        test_stall(100, 12);
       end
       "stream": begin
         p_ready = 100;
