@@ -1,50 +1,51 @@
 // Mask engine of the permutation unit: mask logic, vcpop, vfirst, vmsbf,
 // vmsif, vmsof, viota, vid and the scalar moves. A stepper walks each
 // instruction in order, one operand request per mask group (256 mask bits)
-// or per destination group for viota and vid. Operands are latched, computed
-// in one stage with the running count or found bit carried from the previous
-// step, and written from a write stage that splits a group whose enables are
-// not whole bytes into a byte-enabled full write and 32-bit mask runs.
+// or per destination group for viota and vid. Each operand beat is computed
+// on arrival into a single write register, and a group whose enables split
+// bytes leaves as a byte-enabled full write followed by 32-bit mask runs.
 `include "mvu_assert.svh"
 
 module mvu_perm_mask
   import mvu_pkg::*;
 (
-  input logic clk_i,
-  // Assertions sample the reset synchronously through disable iff
-  // verilator lint_off SYNCASYNCNET
-  input logic rst_ni,
-  // verilator lint_on SYNCASYNCNET
+    input logic clk_i,
+    // Assertions sample the reset synchronously through disable iff
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
 
-  // Dispatch
-  input  logic  disp_valid_i,
-  output logic  disp_ready_o,
-  input  disp_t disp_i,
+    // Dispatch
+    input  logic  disp_valid_i,
+    output logic  disp_ready_o,
+    input  disp_t disp_i,
 
-  // Operand requests and operands
-  output logic    rq_valid_o,
-  input  logic    rq_ready_i,
-  output op_req_t rq_o,
-  input  logic    opnd_valid_i,
-  output logic    opnd_ready_o,
-  input  opnd_t   opnd_i,
+    // Operand requests and operands
+    output logic    rq_valid_o,
+    input  logic    rq_ready_i,
+    output op_req_t rq_o,
+    input  logic    opnd_valid_i,
+    output logic    opnd_ready_o,
+    input  opnd_t   opnd_i,
 
-  // Register file write
-  output logic    wr_valid_o,
-  input  logic    wr_ready_i,
-  output wr_req_t wr_o,
+    // Register file write
+    output logic    wr_valid_o,
+    input  logic    wr_ready_i,
+    output wr_req_t wr_o,
 
-  // Completion
-  output logic cpl_valid_o,
-  output cpl_t cpl_o,
+    // Completion
+    output logic cpl_valid_o,
+    output cpl_t cpl_o,
 
-  // No instruction held and no request, operand or write outstanding
-  output logic idle_o
+    // No instruction held and no request, operand or write outstanding
+    output logic idle_o
 );
 
   // viota and vid at LMUL 8 take 16 steps, every other instruction one or two
   localparam int unsigned StepW = 4;
   localparam int unsigned CtxFinal = StepW;
+  localparam int unsigned CtxLimit = CtxFinal + 1;
+  localparam int unsigned LimitW = $clog2(GROUP_W) + 1;
   localparam int unsigned ElemLogMax = $clog2(MAX_GROUP_ELEMS);
   localparam int unsigned ElemCountW = ElemLogMax + 1;
   localparam int unsigned MaskGroupLog = $clog2(GROUP_W);
@@ -52,6 +53,8 @@ module mvu_perm_mask
   localparam int unsigned NumWindows = GROUP_W / WindowW;
   localparam int unsigned WindowIdxW = $clog2(NumWindows);
   localparam int unsigned CountW = VL_W;
+  localparam int unsigned StepsW = 6;
+  localparam int unsigned BeatSlots = 16;
 
   typedef enum logic [2:0] {
     KIND_LOGIC,
@@ -74,7 +77,6 @@ module mvu_perm_mask
     logic [VREG_W-1:0] vd;
     logic [VREG_W-1:0] vs1;
     logic [VREG_W-1:0] vs2;
-    logic [XLEN-1:0]   scalar;
   } entry_t;
 
   function automatic kind_e kind_of(input perm_op_e op);
@@ -106,46 +108,6 @@ module mvu_perm_mask
     return sel;
   endfunction
 
-  function automatic logic [5:0] count_ones32(input logic [31:0] bits);
-    logic [2:0] nibble[8];
-    for (int index = 0; index < 8; index++) begin
-      nibble[index] = 3'(bits[4*index]) + 3'(bits[4*index+1]) + 3'(bits[4*index+2]) +
-          3'(bits[4*index+3]);
-    end
-    return ((6'(nibble[0]) + 6'(nibble[1])) + (6'(nibble[2]) + 6'(nibble[3]))) +
-        ((6'(nibble[4]) + 6'(nibble[5])) + (6'(nibble[6]) + 6'(nibble[7])));
-  endfunction
-
-  function automatic logic [8:0] count_ones256(input logic [GROUP_W-1:0] bits);
-    logic [5:0] part[8];
-    for (int index = 0; index < 8; index++) begin
-      part[index] = count_ones32(bits[32*index+:32]);
-    end
-    return ((9'(part[0]) + 9'(part[1])) + (9'(part[2]) + 9'(part[3]))) +
-        ((9'(part[4]) + 9'(part[5])) + (9'(part[6]) + 9'(part[7])));
-  endfunction
-
-  // Lowest set bit, in two levels of 16
-  function automatic logic [7:0] first_one256(input logic [GROUP_W-1:0] bits);
-    logic [15:0] chunk_any;
-    logic [ 3:0] chunk;
-    logic [15:0] chunk_bits;
-    logic [ 3:0] offset;
-    for (int index = 0; index < 16; index++) begin
-      chunk_any[index] = |bits[16*index+:16];
-    end
-    chunk = '0;
-    for (int index = 15; index >= 0; index--) begin
-      if (chunk_any[index]) chunk = 4'(index);
-    end
-    chunk_bits = bits[16*chunk+:16];
-    offset = '0;
-    for (int index = 15; index >= 0; index--) begin
-      if (chunk_bits[index]) offset = 4'(index);
-    end
-    return {chunk, offset};
-  endfunction
-
   // Dispatch decode
 
   uop_t   disp_uop;
@@ -168,7 +130,6 @@ module mvu_perm_mask
     disp_entry.vd = disp_uop.vd;
     disp_entry.vs1 = disp_uop.vs1;
     disp_entry.vs2 = disp_uop.vs2;
-    disp_entry.scalar = disp_uop.scalar;
 
     per_step = ElemCountW'(MAX_GROUP_ELEMS) >> disp_uop.sew;
     rounded_vl = (VL_W + 1)'(disp_uop.vl) + (VL_W + 1)'(per_step - 1'b1);
@@ -194,11 +155,15 @@ module mvu_perm_mask
     endcase
   end
 
-  // Instruction table and dispatch order
+  // Instruction table and dispatch order. The x or f operand of vmv.s.x and
+  // vfmv.s.f has one register, so dispatch waits while one is held.
 
   entry_t                           table_q          [NUM_SLOTS];
   logic   [          NUM_SLOTS-1:0] busy_q;
   logic   [          NUM_SLOTS-1:0] busy_d;
+  logic   [               XLEN-1:0] scalar_q;
+  logic                             scalar_held_q;
+  logic                             scalar_taken;
 
   logic                             order_push_ready;
   logic                             order_valid;
@@ -206,45 +171,60 @@ module mvu_perm_mask
   logic                             order_pop;
   logic   [$clog2(NUM_SLOTS+1)-1:0] order_count;
 
-  assign disp_ready_o = order_push_ready;
+  assign disp_ready_o = order_push_ready && !scalar_held_q;
   assign disp_fire = disp_valid_i && disp_ready_o;
 
   mvu_fifo #(
-    .DEPTH (NUM_SLOTS),
-    .data_t(logic [SLOT_W-1:0])
+      .DEPTH (NUM_SLOTS),
+      .data_t(logic [SLOT_W-1:0])
   ) u_order (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .flush_i     (1'b0),
-    .push_valid_i(disp_valid_i),
-    .push_ready_o(order_push_ready),
-    .push_data_i (disp_i.slot),
-    .pop_valid_o (order_valid),
-    .pop_ready_i (order_pop),
-    .pop_data_o  (order_slot),
-    .count_o     (order_count)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(disp_fire),
+      .push_ready_o(order_push_ready),
+      .push_data_i (disp_i.slot),
+      .pop_valid_o (order_valid),
+      .pop_ready_i (order_pop),
+      .pop_data_o  (order_slot),
+      .count_o     (order_count)
   );
 
   always_ff @(posedge clk_i) begin
     if (disp_fire) begin
       table_q[disp_i.slot] <= disp_entry;
     end
+    if (disp_fire && disp_entry.kind == KIND_FROM_SCALAR) begin
+      scalar_q <= disp_uop.scalar;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scalar_held_q <= 1'b0;
+    end else if (disp_fire && disp_entry.kind == KIND_FROM_SCALAR && !disp_entry.empty) begin
+      scalar_held_q <= 1'b1;
+    end else if (scalar_taken) begin
+      scalar_held_q <= 1'b0;
+    end
   end
 
   // Stepper and request register
 
-  entry_t              head;
-  logic                head_fresh_q;
-  logic    [StepW-1:0] step_q;
-  logic    [StepW-1:0] step;
-  logic                step_final;
-  logic                rq_load;
-  logic                step_issue;
-  logic                empty_retire;
-  logic                rq_valid_q;
-  op_req_t             rq_q;
-  op_req_t             rq_d;
-  logic                write_completes;
+  entry_t               head;
+  logic                 head_fresh_q;
+  logic    [ StepW-1:0] step_q;
+  logic    [ StepW-1:0] step;
+  logic                 step_final;
+  logic                 rq_load;
+  logic                 step_issue;
+  logic                 empty_retire;
+  logic                 rq_valid_q;
+  op_req_t              rq_q;
+  op_req_t              rq_d;
+  logic                 write_completes;
+  logic                 beat_slots_ready;
+  logic    [StepsW-1:0] steps_out_q;
 
   always_comb begin
     logic [ELEM_IDX_W-1:0] step_base;
@@ -252,14 +232,17 @@ module mvu_perm_mask
     logic boundary;
     logic [GROUP_IDX_W-1:0] mask_step_group;
     logic [GROUP_IDX_W-1:0] elem_step_group;
+    logic [ElemCountW-1:0] elem_count;
+    logic [VL_W:0] group_start;
+    logic [LimitW-1:0] limit;
 
     head = table_q[order_slot];
     step = head_fresh_q ? '0 : step_q;
     step_final = (step == head.final_step);
 
     rq_load = !rq_valid_q || rq_ready_i;
-    step_issue = order_valid && !head.empty && rq_load;
-    empty_retire = order_valid && head.empty && !write_completes;
+    step_issue = order_valid && !head.empty && rq_load && beat_slots_ready;
+    empty_retire = order_valid && head.empty && (steps_out_q == '0);
     order_pop = (step_issue && step_final) || empty_retire;
 
     // Element ops step through destination groups, the rest through mask groups
@@ -269,10 +252,33 @@ module mvu_perm_mask
     mask_step_group = GROUP_IDX_W'(step);
     elem_step_group = GROUP_IDX_W'(step_base >> MaskGroupLog);
 
+    // Body bits of a mask group, or elements of a destination group, that
+    // the step covers. They travel in ctx to keep vl off the beat's path.
+    elem_count = ElemCountW'(MAX_GROUP_ELEMS) >> head.sew;
+    group_start = (VL_W + 1)'(step) << MaskGroupLog;
+    if (head.kind inside {KIND_IOTA, KIND_ID}) begin
+      if ((VL_W + 1)'(head.vl) <= (VL_W + 1)'(step_base)) begin
+        limit = '0;
+      end else if ((VL_W + 1)'(head.vl) - (VL_W + 1)'(step_base) >= (VL_W + 1)'(elem_count)) begin
+        limit = LimitW'(elem_count);
+      end else begin
+        limit = LimitW'((VL_W + 1)'(head.vl) - (VL_W + 1)'(step_base));
+      end
+    end else begin
+      if ((VL_W + 1)'(head.vl) <= group_start) begin
+        limit = '0;
+      end else if ((VL_W + 1)'(head.vl) - group_start >= (VL_W + 1)'(GROUP_W)) begin
+        limit = LimitW'(GROUP_W);
+      end else begin
+        limit = LimitW'((VL_W + 1)'(head.vl) - group_start);
+      end
+    end
+
     rq_d = '0;
     rq_d.slot = order_slot;
     rq_d.ctx[StepW-1:0] = step;
     rq_d.ctx[CtxFinal] = step_final;
+    rq_d.ctx[CtxLimit+:LimitW] = limit;
     unique case (head.kind)
       KIND_LOGIC: begin
         rq_d.a = read_group({head.vs1, 1'b0} + mask_step_group, 1'b1, head.sew);
@@ -288,14 +294,13 @@ module mvu_perm_mask
       end
       KIND_IOTA, KIND_ID: begin
         if (head.kind == KIND_IOTA) begin
-          rq_d.a = read_group({head.vs2, 1'b0} + elem_step_group, step_final || boundary,
-                              head.sew);
+          rq_d.a = read_group({head.vs2, 1'b0} + elem_step_group, step_final || boundary, head.sew);
         end
         rq_d.mask_valid = !head.vm;
-        rq_d.mask_base = step_base;
-        rq_d.mask_last = !head.vm && (step_final || boundary);
-        rq_d.dst_valid = 1'b1;
-        rq_d.dst_group = {head.vd, 1'b0} + GROUP_IDX_W'(step);
+        rq_d.mask_base  = step_base;
+        rq_d.mask_last  = !head.vm && (step_final || boundary);
+        rq_d.dst_valid  = 1'b1;
+        rq_d.dst_group  = {head.vd, 1'b0} + GROUP_IDX_W'(step);
       end
       KIND_TO_SCALAR: begin
         rq_d.a = read_group({head.vs2, 1'b0}, 1'b1, head.sew);
@@ -334,320 +339,151 @@ module mvu_perm_mask
   assign rq_valid_o = rq_valid_q;
   assign rq_o = rq_q;
 
-  // Operand stage
+  // Operand beats, computed as they arrive
 
-  logic                   e_valid_q;
-  logic [     SLOT_W-1:0] e_slot_q;
-  logic [      StepW-1:0] e_step_q;
-  logic                   e_final_q;
-  logic [    GROUP_W-1:0] e_a_q;
-  logic [    GROUP_W-1:0] e_b_q;
-  logic [MASK_STEP_W-1:0] e_mask_q;
-  logic                   e_to_w;
-  logic                   w_free;
+  entry_t                           beat;
+  logic   [             SLOT_W-1:0] beat_slot;
+  logic                             beat_slot_valid;
+  logic   [$clog2(BeatSlots+1)-1:0] beat_slots_count;
+  logic   [              StepW-1:0] beat_step;
+  logic                             beat_first;
+  logic                             beat_take;
+  logic                             w_free;
 
-  assign e_to_w = e_valid_q && w_free;
-  assign opnd_ready_o = !e_valid_q || e_to_w;
+  logic   [             CountW-1:0] run_count_q;
+  logic                             run_found_q;
+  logic   [         ELEM_IDX_W-1:0] run_first_q;
+  logic   [             CountW-1:0] count_out;
+  logic                             found_out;
+  logic   [         ELEM_IDX_W-1:0] first_out;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      e_valid_q <= 1'b0;
-    end else if (opnd_ready_o) begin
-      e_valid_q <= opnd_valid_i;
-    end
-  end
+  logic                             s_write;
+  logic   [            GROUP_W-1:0] s_payload;
+  logic   [                    8:0] s_edge;
+  logic   [        GROUP_BYTES-1:0] s_be;
+  logic   [         NumWindows-1:0] s_windows;
+  logic                             s_full;
 
-  always_ff @(posedge clk_i) begin
-    if (opnd_valid_i && opnd_ready_o) begin
-      e_slot_q <= opnd_i.slot;
-      e_step_q <= opnd_i.ctx[StepW-1:0];
-      e_final_q <= opnd_i.ctx[CtxFinal];
-      e_a_q <= opnd_i.a;
-      e_b_q <= opnd_i.b;
-      e_mask_q <= opnd_i.mask;
-    end
-  end
+  // The slot of every issued step is queued, so the next beat's table entry
+  // is read from registers instead of from opnd_i.slot, which arrives late
+  mvu_fifo #(
+      .DEPTH (BeatSlots),
+      .data_t(logic [SLOT_W-1:0])
+  ) u_beat_slots (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(step_issue),
+      .push_ready_o(beat_slots_ready),
+      .push_data_i (order_slot),
+      .pop_valid_o (beat_slot_valid),
+      .pop_ready_i (beat_take),
+      .pop_data_o  (beat_slot),
+      .count_o     (beat_slots_count)
+  );
 
-  // Running state across the steps of one instruction
+  assign beat = table_q[beat_slot];
+  assign beat_step = opnd_i.ctx[StepW-1:0];
+  assign beat_first = (beat_step == '0);
+  assign opnd_ready_o = w_free;
+  assign beat_take = opnd_valid_i && opnd_ready_o;
+  assign scalar_taken = beat_take && beat.kind == KIND_FROM_SCALAR;
 
-  logic [    CountW-1:0] run_count_q;
-  logic                  run_found_q;
-  logic [ELEM_IDX_W-1:0] run_first_q;
-  logic [    CountW-1:0] count_in;
-  logic                  found_in;
-  logic [ELEM_IDX_W-1:0] first_in;
-  logic [    CountW-1:0] count_out;
-  logic                  found_out;
-  logic [ELEM_IDX_W-1:0] first_out;
-
-  assign count_in = (e_step_q == '0) ? '0 : run_count_q;
-  assign found_in = (e_step_q == '0) ? 1'b0 : run_found_q;
-  assign first_in = (e_step_q == '0) ? '0 : run_first_q;
+  mvu_perm_mask_step #(
+      .StepW (StepW),
+      .CountW(CountW)
+  ) u_step (
+      .op_i     (beat.op),
+      .sew_i    (beat.sew),
+      .vm_i     (beat.vm),
+      .limit_i  (opnd_i.ctx[CtxLimit+:LimitW]),
+      .step_i   (beat_step),
+      .a_i      (opnd_i.a),
+      .b_i      (opnd_i.b),
+      .mask_i   (opnd_i.mask),
+      .scalar_i (scalar_q),
+      .count_i  (beat_first ? '0 : run_count_q),
+      .found_i  (beat_first ? 1'b0 : run_found_q),
+      .first_i  (beat_first ? '0 : run_first_q),
+      .count_o  (count_out),
+      .found_o  (found_out),
+      .first_o  (first_out),
+      .write_o  (s_write),
+      .payload_o(s_payload),
+      .edge_o   (s_edge),
+      .be_o     (s_be),
+      .windows_o(s_windows),
+      .full_o   (s_full)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       run_count_q <= '0;
       run_found_q <= 1'b0;
       run_first_q <= '0;
-    end else if (e_to_w) begin
+    end else if (beat_take) begin
       run_count_q <= count_out;
       run_found_q <= found_out;
       run_first_q <= first_out;
     end
   end
 
-  // Mask group steps
+  // Write stage. The full write carries the whole enabled bytes, then one
+  // mask run follows for each 32-bit window that holds a split byte. Every
+  // group gets at least one write, the last one marked, so the scoreboard
+  // sees it written.
 
-  entry_t                 exec;
-  logic   [  GROUP_W-1:0] body;
-  logic   [  GROUP_W-1:0] active;
-  logic   [  GROUP_W-1:0] source;
-  logic   [  GROUP_W-1:0] logic_result;
-  logic   [  GROUP_W-1:0] set_result;
-  logic   [  GROUP_W-1:0] seen_through;
-  logic   [          8:0] source_count;
-  logic   [          7:0] source_first;
+  logic                       w_valid_q;
+  logic                       w_write_q;
+  logic                       w_final_q;
+  perm_op_e                   w_op_q;
+  logic     [     SLOT_W-1:0] w_slot_q;
+  logic     [GROUP_IDX_W-1:0] w_group_q;
+  logic     [    GROUP_W-1:0] w_payload_q;
+  logic     [            8:0] w_edge_q;
+  logic     [GROUP_BYTES-1:0] w_be_q;
+  logic                       w_full_q;
+  logic     [ NumWindows-1:0] w_windows_q;
+  logic     [    GROUP_W-1:0] w_below;
+  logic     [    GROUP_W-1:0] w_at;
+  logic     [    GROUP_W-1:0] w_data;
+  logic     [ WindowIdxW-1:0] w_window;
+  logic                       w_more;
+  logic                       w_fire;
+  logic                       w_drain;
+  wr_req_t                    w_req;
 
-  assign exec = table_q[e_slot_q];
-
+  // Bits below and at the edge index
   always_comb begin
-    logic [VL_W:0] step_bits;
-    logic [VL_W:0] remaining;
-    step_bits = (VL_W + 1)'(e_step_q) << MaskGroupLog;
-    remaining = (VL_W + 1)'(exec.vl) - step_bits;
+    logic [15:0] chunk_below;
+    logic [15:0] chunk_at;
+    logic [15:0] bit_below;
+    logic [15:0] bit_at;
+    for (int index = 0; index < 16; index++) begin
+      chunk_below[index] = 5'(index) < w_edge_q[8:4];
+      chunk_at[index] = 5'(index) == w_edge_q[8:4];
+      bit_below[index] = 4'(index) < w_edge_q[3:0];
+      bit_at[index] = 4'(index) == w_edge_q[3:0];
+    end
     for (int index = 0; index < GROUP_W; index++) begin
-      body[index] = (VL_W + 1)'(index) < remaining;
+      w_below[index] = chunk_below[index/16] || (chunk_at[index/16] && bit_below[index%16]);
+      w_at[index] = chunk_at[index/16] && bit_at[index%16];
     end
   end
 
-  assign active = exec.vm ? '1 : e_b_q;
-  assign source = e_a_q & active & body;
+  // The mask logic keeps its data and is enabled below the edge, vmsbf and
+  // vmsif are set below it and vmsof at it, under the enables in the payload
+  logic w_logic;
+  logic w_set_at;
+
+  assign w_logic  = w_op_q inside {[PERM_MAND : PERM_MXNOR]};
+  assign w_set_at = (w_op_q == PERM_MSOF);
 
   always_comb begin
-    unique case (exec.op)
-      PERM_MAND: logic_result = e_b_q & e_a_q;
-      PERM_MNAND: logic_result = ~(e_b_q & e_a_q);
-      PERM_MANDN: logic_result = e_b_q & ~e_a_q;
-      PERM_MXOR: logic_result = e_b_q ^ e_a_q;
-      PERM_MOR: logic_result = e_b_q | e_a_q;
-      PERM_MNOR: logic_result = ~(e_b_q | e_a_q);
-      PERM_MORN: logic_result = e_b_q | ~e_a_q;
-      default: logic_result = ~(e_b_q ^ e_a_q);
-    endcase
+    w_data = w_payload_q;
+    if (w_op_q inside {PERM_MSBF, PERM_MSIF}) w_data = w_below;
+    if (w_set_at) w_data = w_at;
   end
-
-  // Set bits at or below each position, in log steps
-  always_comb begin
-    seen_through = source;
-    for (int shift = 1; shift < GROUP_W; shift = shift * 2) begin
-      seen_through = seen_through | (seen_through << shift);
-    end
-  end
-
-  always_comb begin
-    logic [GROUP_W-1:0] seen_before;
-    seen_before = {seen_through[GROUP_W-2:0], 1'b0} | {GROUP_W{found_in}};
-    unique case (exec.op)
-      PERM_MSBF: set_result = ~(seen_through | {GROUP_W{found_in}});
-      PERM_MSIF: set_result = ~seen_before;
-      default: set_result = source & ~seen_before;
-    endcase
-  end
-
-  assign source_count = count_ones256(source);
-  assign source_first = first_one256(source);
-
-  // Destination group steps of viota and vid
-
-  logic [ElemCountW-1:0] elem_count;
-  logic [ELEM_IDX_W-1:0] elem_base;
-  logic [MASK_STEP_W-1:0] elem_active;
-  logic [MASK_STEP_W-1:0] iota_bits;
-  logic [CountW-1:0] elem_value[MASK_STEP_W];
-  logic [GROUP_W-1:0] elem_data;
-  logic [GROUP_BYTES-1:0] elem_be;
-
-  always_comb begin
-    logic [ELEM_IDX_W:0] remaining;
-    logic [ElemCountW-1:0] upper;
-    elem_count = ElemCountW'(MAX_GROUP_ELEMS) >> exec.sew;
-    elem_base = ELEM_IDX_W'(e_step_q) << elem_log(exec.sew);
-    remaining = (ELEM_IDX_W + 1)'(exec.vl) - (ELEM_IDX_W + 1)'(elem_base);
-    upper = (remaining >= (ELEM_IDX_W + 1)'(elem_count)) ? elem_count : ElemCountW'(remaining);
-    for (int elem = 0; elem < MASK_STEP_W; elem++) begin
-      elem_active[elem] = (ElemCountW'(elem) < upper) && (exec.vm || e_mask_q[elem]);
-    end
-  end
-
-  // vs2 bits of this step's elements; a step starts on a multiple of 4
-  assign iota_bits = MASK_STEP_W'(e_a_q >> {elem_base[7:2], 2'b00}) & elem_active;
-
-  // Set bits below each element, as a parallel prefix sum
-  always_comb begin
-    logic [5:0] level[MASK_STEP_W];
-    logic [5:0] next[MASK_STEP_W];
-    for (int elem = 0; elem < MASK_STEP_W; elem++) begin
-      level[elem] = 6'(iota_bits[elem]);
-    end
-    for (int shift = 1; shift < MASK_STEP_W; shift = shift * 2) begin
-      for (int elem = 0; elem < MASK_STEP_W; elem++) begin
-        next[elem] = (elem >= shift) ? level[elem] + level[elem-shift] : level[elem];
-      end
-      level = next;
-    end
-    for (int elem = 0; elem < MASK_STEP_W; elem++) begin
-      if (exec.kind == KIND_IOTA) begin
-        elem_value[elem] = count_in + ((elem == 0) ? '0 : CountW'(level[elem-1]));
-      end else begin
-        elem_value[elem] = CountW'(elem_base) + CountW'(elem);
-      end
-    end
-  end
-
-  always_comb begin
-    elem_data = '0;
-    for (int elem = 0; elem < MASK_STEP_W; elem++) begin
-      unique case (exec.sew)
-        SEW_8: elem_data[8*elem+:8] = elem_value[elem][7:0];
-        SEW_16: if (elem < 16) elem_data[16*elem+:16] = 16'(elem_value[elem]);
-        SEW_32: if (elem < 8) elem_data[32*elem+:32] = 32'(elem_value[elem]);
-        default: if (elem < 4) elem_data[64*elem+:64] = 64'(elem_value[elem]);
-      endcase
-    end
-    for (int byte_index = 0; byte_index < GROUP_BYTES; byte_index++) begin
-      unique case (exec.sew)
-        SEW_8: elem_be[byte_index] = elem_active[byte_index];
-        SEW_16: elem_be[byte_index] = elem_active[byte_index/2];
-        SEW_32: elem_be[byte_index] = elem_active[byte_index/4];
-        default: elem_be[byte_index] = elem_active[byte_index/8];
-      endcase
-    end
-  end
-
-  // Scalar moves
-
-  logic [XLEN-1:0] element_zero;
-  logic [XLEN-1:0] scalar_group;
-  logic [GROUP_BYTES-1:0] scalar_be;
-
-  always_comb begin
-    unique case (exec.sew)
-      SEW_8: begin
-        element_zero = (exec.op == PERM_FMV_F_S) ? {{56{1'b1}}, e_a_q[7:0]} :
-            {{56{e_a_q[7]}}, e_a_q[7:0]};
-        scalar_be = GROUP_BYTES'(8'h01);
-      end
-      SEW_16: begin
-        element_zero = (exec.op == PERM_FMV_F_S) ? {{48{1'b1}}, e_a_q[15:0]} :
-            {{48{e_a_q[15]}}, e_a_q[15:0]};
-        scalar_be = GROUP_BYTES'(8'h03);
-      end
-      SEW_32: begin
-        element_zero = (exec.op == PERM_FMV_F_S) ? {{32{1'b1}}, e_a_q[31:0]} :
-            {{32{e_a_q[31]}}, e_a_q[31:0]};
-        scalar_be = GROUP_BYTES'(8'h0f);
-      end
-      default: begin
-        element_zero = e_a_q[63:0];
-        scalar_be = GROUP_BYTES'(8'hff);
-      end
-    endcase
-    scalar_group = exec.scalar;
-  end
-
-  // Step result
-
-  logic                   s_write;
-  logic [GROUP_IDX_W-1:0] s_group;
-  logic [    GROUP_W-1:0] s_data;
-  logic [    GROUP_W-1:0] s_enable;
-  logic [       XLEN-1:0] s_scalar;
-
-  always_comb begin
-    count_out = count_in;
-    found_out = found_in;
-    first_out = first_in;
-    s_write = 1'b1;
-    s_group = {exec.vd, 1'b0} + GROUP_IDX_W'(e_step_q);
-    s_data = '0;
-    s_enable = '0;
-    s_scalar = '0;
-
-    unique case (exec.kind)
-      KIND_LOGIC: begin
-        s_data = logic_result;
-        s_enable = body;
-      end
-      KIND_SET: begin
-        s_data = set_result;
-        s_enable = body & active;
-        found_out = found_in || (source != '0);
-      end
-      KIND_COUNT: begin
-        s_write = 1'b0;
-        count_out = count_in + CountW'(source_count);
-        found_out = found_in || (source != '0);
-        if (!found_in) first_out = {e_step_q[0], source_first};
-        if (exec.op == PERM_CPOP) s_scalar = XLEN'(count_out);
-        else s_scalar = found_out ? XLEN'(first_out) : '1;
-      end
-      KIND_IOTA, KIND_ID: begin
-        s_data = elem_data;
-        for (int byte_index = 0; byte_index < GROUP_BYTES; byte_index++) begin
-          s_enable[8*byte_index+:8] = {8{elem_be[byte_index]}};
-        end
-        count_out = count_in + CountW'(count_ones32(iota_bits));
-      end
-      KIND_TO_SCALAR: begin
-        s_write  = 1'b0;
-        s_scalar = element_zero;
-      end
-      default: begin
-        s_data = GROUP_W'(scalar_group);
-        for (int byte_index = 0; byte_index < GROUP_BYTES; byte_index++) begin
-          s_enable[8*byte_index+:8] = {8{scalar_be[byte_index]}};
-        end
-      end
-    endcase
-  end
-
-  // Write stage. A group whose enables split bytes goes out as one full
-  // write of its whole bytes followed by a mask run for each 32-bit window
-  // holding a split byte. Every group gets at least one write, the last one
-  // marked, so the scoreboard sees it written.
-
-  logic                      s_full;
-  logic [   GROUP_BYTES-1:0] s_be;
-  logic [    NumWindows-1:0] s_windows;
-
-  always_comb begin
-    logic [GROUP_BYTES-1:0] split;
-    for (int byte_index = 0; byte_index < GROUP_BYTES; byte_index++) begin
-      s_be[byte_index] = &s_enable[8*byte_index+:8];
-      split[byte_index] = (s_enable[8*byte_index+:8] != '0) && !s_be[byte_index];
-    end
-    for (int window = 0; window < NumWindows; window++) begin
-      s_windows[window] = |split[4*window+:4];
-    end
-    s_full = (s_be != '0) || (s_windows == '0);
-  end
-
-  logic                         w_valid_q;
-  logic                         w_write_q;
-  logic                         w_final_q;
-  logic    [      SLOT_W-1:0]   w_slot_q;
-  logic    [ GROUP_IDX_W-1:0]   w_group_q;
-  logic    [     GROUP_W-1:0]   w_data_q;
-  logic    [     GROUP_W-1:0]   w_enable_q;
-  logic    [ GROUP_BYTES-1:0]   w_be_q;
-  logic                         w_full_q;
-  logic    [  NumWindows-1:0]   w_windows_q;
-  logic    [        XLEN-1:0]   w_scalar_q;
-  logic    [  WindowIdxW-1:0]   w_window;
-  logic                         w_more;
-  logic                         w_fire;
-  logic                         w_drain;
-  wr_req_t                      w_req;
 
   always_comb begin
     w_window = '0;
@@ -655,20 +491,48 @@ module mvu_perm_mask
       if (w_windows_q[window]) w_window = WindowIdxW'(window);
     end
     w_more = w_full_q ? (w_windows_q != '0) : ((w_windows_q & (w_windows_q - 1'b1)) != '0);
+  end
 
+  // A mask run takes one window of the payload and rebuilds the edge bits of
+  // that window alone, which is far smaller than selecting from the decoded
+  // group
+  logic [WindowW-1:0] run_payload;
+  logic [WindowW-1:0] run_below;
+  logic [WindowW-1:0] run_at;
+  logic [WindowW-1:0] run_data;
+  logic [WindowW-1:0] run_enable;
+
+  always_comb begin
+    logic window_below;
+    logic window_at;
+    run_payload = '0;
+    for (int window = 0; window < NumWindows; window++) begin
+      if (w_window == WindowIdxW'(window)) run_payload = w_payload_q[WindowW*window+:WindowW];
+    end
+    window_below = 4'(w_window) < w_edge_q[8:5];
+    window_at = 4'(w_window) == w_edge_q[8:5];
+    for (int index = 0; index < WindowW; index++) begin
+      run_below[index] = window_below || (window_at && 5'(index) < w_edge_q[4:0]);
+      run_at[index] = window_at && 5'(index) == w_edge_q[4:0];
+    end
+    run_data   = w_logic ? run_payload : w_set_at ? run_at : run_below;
+    run_enable = w_logic ? run_below : run_payload;
+  end
+
+  always_comb begin
     w_req = '0;
     w_req.slot = w_slot_q;
     w_req.group = w_group_q;
     w_req.last = !w_more;
     if (w_full_q) begin
       w_req.kind = WR_FULL;
-      w_req.data = w_data_q;
-      w_req.be = w_be_q;
+      w_req.data = w_data;
+      w_req.be   = w_be_q;
     end else begin
       w_req.kind = WR_MASK;
       w_req.bit_offset = {w_window, 5'd0};
-      w_req.data[WindowW-1:0] = w_data_q[WindowW*w_window+:WindowW];
-      w_req.be[WindowW-1:0] = w_enable_q[WindowW*w_window+:WindowW];
+      w_req.data[WindowW-1:0] = run_data;
+      w_req.be[WindowW-1:0] = run_enable;
     end
   end
 
@@ -687,9 +551,9 @@ module mvu_perm_mask
       w_full_q <= 1'b0;
       w_windows_q <= '0;
     end else if (w_free) begin
-      w_valid_q <= e_to_w;
-      w_write_q <= e_to_w && s_write;
-      w_final_q <= e_to_w && e_final_q;
+      w_valid_q <= beat_take;
+      w_write_q <= beat_take && s_write;
+      w_final_q <= beat_take && opnd_i.ctx[CtxFinal];
       w_full_q <= s_full;
       w_windows_q <= s_windows;
     end else if (w_fire) begin
@@ -699,17 +563,32 @@ module mvu_perm_mask
   end
 
   always_ff @(posedge clk_i) begin
-    if (e_to_w) begin
-      w_slot_q <= e_slot_q;
-      w_group_q <= s_group;
-      w_data_q <= s_data;
-      w_enable_q <= s_enable;
+    if (beat_take) begin
+      w_op_q <= beat.op;
+      w_slot_q <= opnd_i.slot;
+      w_group_q <= {beat.vd, 1'b0} + GROUP_IDX_W'(beat_step);
+      w_payload_q <= s_payload;
+      w_edge_q <= s_edge;
       w_be_q <= s_be;
-      w_scalar_q <= s_scalar;
     end
   end
 
-  // Completion
+  // Steps issued and not yet drained. A vl 0 instruction completes only when
+  // none is left, so completions stay in program order.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      steps_out_q <= '0;
+    end else begin
+      steps_out_q <= steps_out_q + StepsW'(step_issue) - StepsW'(w_drain);
+    end
+  end
+
+  // Completion. vcpop, vfirst, vmv.x.s and vfmv.f.s leave their scalar in the
+  // payload, every other instruction completes with a zero scalar.
+
+  logic w_scalar;
+
+  assign w_scalar = w_op_q inside {PERM_CPOP, PERM_FIRST, PERM_MV_X_S, PERM_FMV_F_S};
 
   logic              cpl_valid_q;
   logic [SLOT_W-1:0] cpl_slot_q;
@@ -724,7 +603,7 @@ module mvu_perm_mask
       cpl_valid_q <= write_completes || empty_retire;
       if (write_completes) begin
         cpl_slot_q   <= w_slot_q;
-        cpl_scalar_q <= w_scalar_q;
+        cpl_scalar_q <= w_scalar ? w_payload_q[XLEN-1:0] : '0;
       end else if (empty_retire) begin
         // vl 0: no set bit to count and none to find
         cpl_slot_q   <= order_slot;
@@ -759,24 +638,24 @@ module mvu_perm_mask
 
   // Decode fields this engine does not use, and entry fields a stage does not read
   logic unused_fields;
-  assign unused_fields = ^{head, exec, disp_uop.unit, disp_uop.lmul, disp_uop.eew_d,
+  assign unused_fields = ^{head, beat, disp_uop.unit, disp_uop.lmul, disp_uop.eew_d,
                            disp_uop.eew_a, disp_uop.eew_b, disp_uop.mask_dst, disp_uop.vstart,
                            disp_uop.vta, disp_uop.vma, disp_uop.src_a, disp_uop.rs2,
                            disp_uop.frm, disp_uop.vxrm, disp_uop.mem, disp_uop.rd_groups,
-                           disp_uop.wr_groups, opnd_i.c, opnd_i.ctx[CTX_W-1:CtxFinal+1],
-                           order_count};
+                           disp_uop.wr_groups, opnd_i.c, opnd_i.ctx[CTX_W-1:CtxLimit+LimitW],
+                           order_count, beat_slots_count};
 
   // Checks
 
-  `MVU_ASSERT_INIT(CtxFits, CtxFinal < CTX_W)
+  `MVU_ASSERT_INIT(CtxFits, CtxLimit + LimitW <= CTX_W)
   `MVU_ASSERT_KNOWN(DispValidKnown, disp_valid_i, clk_i, rst_ni)
   `MVU_ASSERT_KNOWN(RqValidKnown, rq_valid_o, clk_i, rst_ni)
   `MVU_ASSERT_KNOWN(WrValidKnown, wr_valid_o, clk_i, rst_ni)
   `MVU_ASSERT_KNOWN(CplValidKnown, cpl_valid_o, clk_i, rst_ni)
-  `MVU_ASSERT(DispIsMask,
-              disp_valid_i |-> disp_uop.unit == UNIT_PERM &&
-                  disp_uop.op >= OP_W'(PERM_MAND) && disp_uop.op <= OP_W'(PERM_FMV_S_F),
-              clk_i, rst_ni)
+  `MVU_ASSERT(
+      DispIsMask,
+      disp_valid_i |-> disp_uop.unit == UNIT_PERM && disp_uop.op >= OP_W'(PERM_MAND) && disp_uop.op <= OP_W'(PERM_FMV_S_F),
+      clk_i, rst_ni)
   `MVU_ASSERT(DispNoVstart, disp_valid_i |-> disp_uop.vstart == '0, clk_i, rst_ni)
   `MVU_ASSERT(DispSlotFree,
               disp_fire |-> !busy_q[disp_i.slot] || (cpl_valid_q && cpl_slot_q == disp_i.slot),
@@ -784,13 +663,12 @@ module mvu_perm_mask
   `MVU_ASSERT(DispMaskDstAgrees,
               disp_valid_i |-> disp_uop.mask_dst == (disp_entry.kind inside {KIND_LOGIC, KIND_SET}),
               clk_i, rst_ni)
-  `MVU_ASSERT(DispMaskGroupsFit,
-              disp_valid_i && disp_entry.kind inside {KIND_LOGIC, KIND_COUNT, KIND_SET} |->
-                  disp_uop.vl <= VL_W'(GROUP_W * GROUPS_PER_REG),
-              clk_i, rst_ni)
+  `MVU_ASSERT(
+      DispMaskGroupsFit,
+      disp_valid_i && disp_entry.kind inside {KIND_LOGIC, KIND_COUNT, KIND_SET} |-> disp_uop.vl <= VL_W'(GROUP_W * GROUPS_PER_REG),
+      clk_i, rst_ni)
   `MVU_ASSERT(DispStepsFit,
-              disp_valid_i && !disp_entry.empty |->
-                  32'(disp_entry.final_step) < GROUPS_PER_REG * 8,
+              disp_valid_i && !disp_entry.empty |-> 32'(disp_entry.final_step) < GROUPS_PER_REG * 8,
               clk_i, rst_ni)
 
   `MVU_ASSERT_STABLE(RqStable, rq_valid_o, rq_ready_i, rq_o, clk_i, rst_ni)
@@ -802,9 +680,13 @@ module mvu_perm_mask
   `MVU_ASSERT(OrderWithinBusy, 32'(order_count) <= $countones(busy_q), clk_i, rst_ni)
   `MVU_ASSERT(WriteHasEnables, wr_valid_o |-> wr_o.be != '0 || wr_o.last, clk_i, rst_ni)
   `MVU_ASSERT(StepInRange, order_valid && !head.empty |-> step <= head.final_step, clk_i, rst_ni)
-  `MVU_ASSERT(PiecePending, w_valid_q && w_write_q |-> w_full_q || w_windows_q != '0, clk_i,
+  `MVU_ASSERT(PiecePending, w_valid_q && w_write_q |-> w_full_q || w_windows_q != '0, clk_i, rst_ni)
+  `MVU_ASSERT(ScalarHeldOnce, disp_fire && disp_entry.kind == KIND_FROM_SCALAR |-> !scalar_held_q,
+              clk_i, rst_ni)
+  `MVU_ASSERT(BeatSlotKnown, opnd_valid_i |-> beat_slot_valid && beat_slot == opnd_i.slot, clk_i,
               rst_ni)
-  `MVU_ASSERT(IdleQuiet, idle_o |-> !rq_valid_o && !e_valid_q && !w_valid_q && !cpl_valid_o, clk_i,
-              rst_ni)
+  `MVU_ASSERT(StepsOutFit, step_issue |-> steps_out_q != '1, clk_i, rst_ni)
+  `MVU_ASSERT(StepsOutDrain, w_drain |-> steps_out_q != '0, clk_i, rst_ni)
+  `MVU_ASSERT(IdleQuiet, idle_o |-> !rq_valid_o && !w_valid_q && !cpl_valid_o, clk_i, rst_ni)
 
 endmodule

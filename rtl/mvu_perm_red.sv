@@ -12,43 +12,42 @@ module mvu_perm_red
   import mvu_pkg::*;
   import mvu_perm_pkg::*;
 (
-  input logic clk_i,
-  // Assertions sample the reset synchronously through disable iff
-  // verilator lint_off SYNCASYNCNET
-  input logic rst_ni,
-  // verilator lint_on SYNCASYNCNET
+    input logic clk_i,
+    // Assertions sample the reset synchronously through disable iff
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
 
-  // Dispatch
-  input  logic  disp_valid_i,
-  output logic  disp_ready_o,
-  input  disp_t disp_i,
+    // Dispatch
+    input  logic  disp_valid_i,
+    output logic  disp_ready_o,
+    input  disp_t disp_i,
 
-  // Operand requests and operands
-  output logic    rq_valid_o,
-  input  logic    rq_ready_i,
-  output op_req_t rq_o,
-  input  logic    opnd_valid_i,
-  output logic    opnd_ready_o,
-  input  opnd_t   opnd_i,
+    // Operand requests and operands
+    output logic    rq_valid_o,
+    input  logic    rq_ready_i,
+    output op_req_t rq_o,
+    input  logic    opnd_valid_i,
+    output logic    opnd_ready_o,
+    input  opnd_t   opnd_i,
 
-  // Register file write
-  output logic    wr_valid_o,
-  input  logic    wr_ready_i,
-  output wr_req_t wr_o,
+    // Register file write
+    output logic    wr_valid_o,
+    input  logic    wr_ready_i,
+    output wr_req_t wr_o,
 
-  // Completion
-  output logic cpl_valid_o,
-  output cpl_t cpl_o,
+    // Completion
+    output logic cpl_valid_o,
+    output cpl_t cpl_o,
 
-  // No instruction held and no request, operand or write outstanding
-  output logic idle_o
+    // No instruction held and no request, operand or write outstanding
+    output logic idle_o
 );
 
   // A widening reduction at LMUL 8 spreads 16 source groups over 32 steps
   localparam int unsigned StepW = 5;
   localparam int unsigned CtxFinal = StepW;
   localparam int unsigned ElemLogMax = $clog2(MAX_GROUP_ELEMS);
-  localparam int unsigned ElemCountW = ElemLogMax + 1;
   localparam int unsigned NumAcc = GROUP_W / 16;
   localparam int unsigned AccW = $clog2(NumAcc);
   localparam int unsigned LevelW = 3;
@@ -79,29 +78,6 @@ module mvu_perm_red
     logic [StepW-1:0]  final_step;
   } insn_t;
 
-  // Element of a group at a width, and its replacement
-  function automatic logic [LANE_W-1:0] element_of(
-      input logic [GROUP_W-1:0] data, input logic [AccW-1:0] index, input vsew_e width);
-    unique case (width)
-      SEW_16:  return LANE_W'(data[16*index+:16]);
-      SEW_32:  return LANE_W'(data[32*index[2:0]+:32]);
-      default: return data[64*index[1:0]+:64];
-    endcase
-  endfunction
-
-  function automatic logic [GROUP_W-1:0] place(input logic [GROUP_W-1:0] data,
-                                               input logic [AccW-1:0] index, input vsew_e width,
-                                               input logic [LANE_W-1:0] value);
-    logic [GROUP_W-1:0] placed;
-    placed = data;
-    unique case (width)
-      SEW_16:  placed[16*index+:16] = value[15:0];
-      SEW_32:  placed[32*index[2:0]+:32] = value[31:0];
-      default: placed[64*index[1:0]+:64] = value;
-    endcase
-    return placed;
-  endfunction
-
   // Element j of a beat belongs to lane j / k, slot j mod k (k per lane).
   // Its accumulator is kept at {slot, lane}, so the tree below pairs the
   // lanes first and then the slots, one index bit per level.
@@ -120,16 +96,6 @@ module mvu_perm_red
 
   function automatic logic [LANE_W-1:0] width_mask(input vsew_e width);
     return ~(LANE_W'('1) << (8 << width));
-  endfunction
-
-  // Identity of an integer reduction, for one byte of an element
-  function automatic logic [7:0] identity_byte(input perm_op_e op, input logic top);
-    unique case (op)
-      PERM_REDAND, PERM_REDMINU: return 8'hff;
-      PERM_REDMIN: return top ? 8'h7f : 8'hff;
-      PERM_REDMAX: return top ? 8'h80 : 8'h00;
-      default: return 8'h00;
-    endcase
   endfunction
 
   // Each format reads only its own exponent and fraction bits
@@ -203,80 +169,27 @@ module mvu_perm_red
 
   // Request stepper
 
-  logic    [StepW-1:0] step_q;
-  logic                steps_left_q;
-  logic                rq_valid_q;
-  op_req_t             rq_q;
-  op_req_t             rq_d;
-  logic                rq_load;
-  logic                step_issue;
-  logic                step_final;
-
-  assign rq_load = !rq_valid_q || rq_ready_i;
-  assign step_issue = steps_left_q && rq_load;
-  assign step_final = (step_q == insn_q.final_step);
-
-  always_comb begin
-    logic [ELEM_IDX_W-1:0] step_base;
-    logic [7:0] next_base;
-    logic part;
-
-    step_base = ELEM_IDX_W'(step_q) << elem_log(insn_q.width);
-    next_base = step_base[7:0] + (8'd1 << elem_log(insn_q.width));
-    part = insn_q.widen && step_q[0];
-
-    rq_d = '0;
-    rq_d.slot = insn_q.slot;
-    rq_d.ctx[StepW-1:0] = step_q;
-    rq_d.ctx[CtxFinal] = step_final;
-
-    rq_d.a.valid = (step_q == '0);
-    rq_d.a.read = 1'b1;
-    rq_d.a.group = {insn_q.vs1, 1'b0};
-    rq_d.a.last = 1'b1;
-    rq_d.a.eew = insn_q.width;
-
-    // A widening source group is read once and spread over two steps
-    rq_d.b.valid = 1'b1;
-    rq_d.b.read = !part;
-    rq_d.b.group = {insn_q.vs2, 1'b0} + GROUP_IDX_W'(step_q >> insn_q.widen);
-    rq_d.b.last = part || !insn_q.widen || step_final;
-    rq_d.b.eew = insn_q.sew;
-    rq_d.b.ratio = {1'b0, insn_q.widen};
-    rq_d.b.part = {2'b0, part};
-    rq_d.b.sext = (insn_q.op == PERM_WREDSUM);
-
-    rq_d.mask_valid = !insn_q.vm;
-    rq_d.mask_base = step_base;
-    rq_d.mask_last = !insn_q.vm && (step_final || next_base == 8'd0);
-
-    rq_d.dst_valid = step_final;
-    rq_d.dst_group = {insn_q.vd, 1'b0};
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      step_q <= '0;
-      steps_left_q <= 1'b0;
-      rq_valid_q <= 1'b0;
-    end else begin
-      if (disp_fire) begin
-        step_q <= '0;
-        steps_left_q <= !disp_empty;
-      end else if (step_issue) begin
-        step_q <= step_q + 1'b1;
-        steps_left_q <= !step_final;
-      end
-      if (rq_load) rq_valid_q <= step_issue;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (step_issue) rq_q <= rq_d;
-  end
-
-  assign rq_valid_o = rq_valid_q;
-  assign rq_o = rq_q;
+  mvu_perm_red_step #(
+      .StepW(StepW)
+  ) u_step (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .load_i      (disp_fire),
+      .any_i       (!disp_empty),
+      .slot_i      (insn_q.slot),
+      .sew_i       (insn_q.sew),
+      .width_i     (insn_q.width),
+      .widen_i     (insn_q.widen),
+      .sext_i      (insn_q.op == PERM_WREDSUM),
+      .vm_i        (insn_q.vm),
+      .vd_i        (insn_q.vd),
+      .vs1_i       (insn_q.vs1),
+      .vs2_i       (insn_q.vs2),
+      .final_step_i(insn_q.final_step),
+      .rq_valid_o  (rq_valid_o),
+      .rq_ready_i  (rq_ready_i),
+      .rq_o        (rq_o)
+  );
 
   // Beat capture. Integer beats get the identity in every inactive element,
   // FP beats keep their data and a list of the active elements still to go.
@@ -297,35 +210,20 @@ module mvu_perm_red
   assign opnd_ready_o = !e_valid_q || e_consume;
   assign beat_first = (opnd_i.ctx[StepW-1:0] == '0);
 
-  always_comb begin
-    logic [  ELEM_IDX_W:0] step_base;
-    logic [ElemCountW-1:0] per_step;
-    logic [ElemCountW-1:0] upper;
-
-    per_step  = ElemCountW'(MAX_GROUP_ELEMS >> insn_q.width);
-    step_base = (ELEM_IDX_W + 1)'(opnd_i.ctx[StepW-1:0]) << elem_log(insn_q.width);
-    if ((ELEM_IDX_W + 1)'(insn_q.vl) <= step_base) begin
-      upper = '0;
-    end else if ((ELEM_IDX_W + 1)'(insn_q.vl) - step_base >= (ELEM_IDX_W + 1)'(per_step)) begin
-      upper = per_step;
-    end else begin
-      upper = ElemCountW'((ELEM_IDX_W + 1)'(insn_q.vl) - step_base);
-    end
-
-    for (int elem = 0; elem < MASK_STEP_W; elem++) begin
-      beat_active[elem] = (ElemCountW'(elem) < upper) && (insn_q.vm || opnd_i.mask[elem]);
-    end
-
-    for (int byte_index = 0; byte_index < GROUP_BYTES; byte_index++) begin
-      logic top;
-      top = ((byte_index + 1) & ((1 << insn_q.width) - 1)) == 0;
-      if (!insn_q.fp && !beat_active[byte_index>>insn_q.width]) begin
-        beat_data[8*byte_index+:8] = identity_byte(insn_q.op, top);
-      end else begin
-        beat_data[8*byte_index+:8] = opnd_i.b[8*byte_index+:8];
-      end
-    end
-  end
+  mvu_perm_red_beat #(
+      .StepW(StepW)
+  ) u_beat (
+      .op_i    (insn_q.op),
+      .width_i (insn_q.width),
+      .fp_i    (insn_q.fp),
+      .vm_i    (insn_q.vm),
+      .vl_i    (insn_q.vl),
+      .step_i  (opnd_i.ctx[StepW-1:0]),
+      .mask_i  (opnd_i.mask),
+      .data_i  (opnd_i.b),
+      .active_o(beat_active),
+      .data_o  (beat_data)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -386,7 +284,15 @@ module mvu_perm_red
   assign pick_load = pick_any && x_free;
   assign e_pend_next = pick_load ? e_pend_q & ~(NumAcc'(1) << pick_index) : e_pend_q;
   assign e_consume = e_valid_q && (!insn_q.fp || e_pend_next == '0);
-  assign pick_raw = element_of(e_data_q, pick_index, insn_q.width);
+
+  mvu_perm_red_elem #(
+      .IndexW(AccW)
+  ) u_pick (
+      .width_i  (insn_q.width),
+      .data_i   (e_data_q),
+      .index_i  (pick_index),
+      .element_o(pick_raw)
+  );
 
   mvu_perm_fwiden u_fwiden (
       .fmt_i    (insn_q.sew),
@@ -500,8 +406,7 @@ module mvu_perm_red
   logic     [      AccW-1:0] iss_tag_q;
   logic     [    LANE_W-1:0] iss_a_q;
   logic     [    LANE_W-1:0] iss_b_q;
-  logic     [   GROUP_W-1:0] acc_q;
-  logic     [   GROUP_W-1:0] acc_d;
+  logic     [   GROUP_W-1:0] acc;
   logic     [    LANE_W-1:0] acc_low;
   logic     [    LANE_W-1:0] acc_high;
   fadd_op_e                  fadd_op;
@@ -512,6 +417,8 @@ module mvu_perm_red
   logic     [      AccW-1:0] result_index;
 
   assign issue_load = x_issue || tree_issue || root_issue;
+  assign result_index = AccW'(fadd_tag);
+  assign busy_now = fadd_valid ? busy_q & ~(NumAcc'(1) << result_index) : busy_q;
 
   always_comb begin
     unique case (state_q)
@@ -520,16 +427,6 @@ module mvu_perm_red
       default: issue_index = x_index_q;
     endcase
   end
-
-  // An adder result is seen by its readers in the cycle it arrives, which
-  // saves a cycle on every dependent add of an ordered sum
-  logic [GROUP_W-1:0] acc_now;
-
-  assign result_index = AccW'(fadd_tag);
-  assign acc_now = fadd_valid ? place(acc_q, result_index, insn_q.width, fadd_result) : acc_q;
-  assign busy_now = fadd_valid ? busy_q & ~(NumAcc'(1) << result_index) : busy_q;
-  assign acc_low = element_of(acc_now, issue_index, insn_q.width);
-  assign acc_high = element_of(acc_now, tree_high, insn_q.width);
 
   always_comb begin
     unique case (state_q)
@@ -579,57 +476,102 @@ module mvu_perm_red
       .tag_o   (fadd_tag)
   );
 
-  // Accumulators. The integer path works on the whole group, the FP path on
-  // one element per write port (moves and adder results).
+  // Integer path. A fold adds the upper half of the accumulator to the lower
+  // half and puts the upper half of the sum at bit 128, so every level pairs
+  // the same positions and no shifter is needed.
 
   logic [GROUP_W-1:0] alu_b;
   logic [GROUP_W-1:0] alu_result;
+  logic               whole_valid;
+  logic [GROUP_W-1:0] whole;
 
+  // Only the low half of a fold and the low element of the root are kept, so
+  // the rest of b stays on the beat to save muxes
   always_comb begin
+    alu_b = e_data_q;
     unique case (state_q)
-      ST_FOLD: alu_b = acc_q >> (GROUP_W / 2 >> level_q);
-      ST_ROOT: alu_b = GROUP_W'(scalar_q);
-      default: alu_b = e_data_q;
+      ST_FOLD: alu_b[GROUP_W/2-1:0] = acc[GROUP_W-1:GROUP_W/2];
+      ST_ROOT: alu_b[LANE_W-1:0] = scalar_q;
+      default: ;
     endcase
   end
 
   mvu_perm_red_alu u_alu (
       .op_i    (insn_q.op),
       .width_i (insn_q.width),
-      .a_i     (acc_q),
+      .a_i     (acc),
       .b_i     (alu_b),
       .result_o(alu_result)
   );
 
   always_comb begin
-    acc_d = acc_now;
+    whole_valid = 1'b0;
+    whole = alu_result;
     if (!insn_q.fp) begin
-      if (state_q == ST_RUN && e_valid_q) acc_d = e_first_q ? e_data_q : alu_result;
-      else if (state_q == ST_FOLD || state_q == ST_ROOT) acc_d = alu_result;
-    end else begin
-      if (x_move) acc_d = place(acc_d, x_index_q, insn_q.width, x_value_q);
-      if (tree_move) acc_d = place(acc_d, tree_low, insn_q.width, acc_high);
-      if (root_move) begin
-        acc_d = place(
-          acc_d,
-          '0,
-          insn_q.width,
-          is_nan(
-            scalar_q, insn_q.width
-          ) && insn_q.op inside {PERM_FREDUSUM, PERM_FWREDUSUM} ? canonical_nan(
-            insn_q.width) : scalar_q
-        );
-      end
-      // The ordered sums start from vs1[0]
-      if (opnd_fire && beat_first && insn_q.ordered) begin
-        acc_d = place(acc_d, '0, insn_q.width, opnd_i.a[LANE_W-1:0] & width_mask(insn_q.width));
+      if (state_q == ST_RUN && e_valid_q) begin
+        whole_valid = 1'b1;
+        if (e_first_q) whole = e_data_q;
+      end else if (state_q == ST_ROOT) begin
+        whole_valid = 1'b1;
+      end else if (state_q == ST_FOLD) begin
+        whole_valid = 1'b1;
+        unique case (level_q)
+          3'd0: whole[GROUP_W/2+:64] = alu_result[64+:64];
+          3'd1: whole[GROUP_W/2+:32] = alu_result[32+:32];
+          3'd2: whole[GROUP_W/2+:16] = alu_result[16+:16];
+          default: whole[GROUP_W/2+:8] = alu_result[8+:8];
+        endcase
       end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    acc_q <= acc_d;
+  // FP element moves: a walked element into an empty accumulator, a lone
+  // tree input, vs1[0] as the root when no element was active (the
+  // unordered sums canonicalize it), and vs1[0] as the start of an ordered sum
+
+  logic              move_valid;
+  logic [  AccW-1:0] move_index;
+  logic [LANE_W-1:0] move_value;
+  logic              ordered_start;
+
+  assign ordered_start = insn_q.fp && insn_q.ordered && opnd_fire && beat_first;
+
+  always_comb begin
+    move_valid = insn_q.fp && (x_move || tree_move || root_move || ordered_start);
+    move_index = '0;
+    move_value = opnd_i.a[LANE_W-1:0] & width_mask(insn_q.width);
+    if (x_move) begin
+      move_index = x_index_q;
+      move_value = x_value_q;
+    end else if (tree_move) begin
+      move_index = tree_low;
+      move_value = acc_high;
+    end else if (root_move) begin
+      move_value = is_nan(scalar_q, insn_q.width) &&
+          insn_q.op inside {PERM_FREDUSUM, PERM_FWREDUSUM} ? canonical_nan(insn_q.width) : scalar_q;
+    end
   end
+
+  mvu_perm_red_acc #(
+      .IndexW(AccW)
+  ) u_acc (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .width_i       (insn_q.width),
+      .whole_valid_i (whole_valid),
+      .whole_i       (whole),
+      .result_valid_i(fadd_valid),
+      .result_index_i(result_index),
+      .result_i      (fadd_result),
+      .move_valid_i  (move_valid),
+      .move_index_i  (move_index),
+      .move_i        (move_value),
+      .low_index_i   (issue_index),
+      .low_o         (acc_low),
+      .high_index_i  (tree_high),
+      .high_o        (acc_high),
+      .acc_o         (acc)
+  );
 
   always_comb begin
     live_d = live_q;
@@ -707,7 +649,7 @@ module mvu_perm_red
     wr_o.slot = insn_q.slot;
     wr_o.group = {insn_q.vd, 1'b0};
     wr_o.kind = WR_FULL;
-    wr_o.data = GROUP_W'(acc_q[LANE_W-1:0] & width_mask(insn_q.width));
+    wr_o.data = GROUP_W'(acc[LANE_W-1:0] & width_mask(insn_q.width));
     wr_o.be = GROUP_BYTES'(result_bytes);
     wr_o.last = 1'b1;
   end
@@ -746,14 +688,14 @@ module mvu_perm_red
                            disp_i.uop.vta, disp_i.uop.vma, disp_i.uop.src_a, disp_i.uop.scalar,
                            disp_i.uop.rs2, disp_i.uop.vxrm, disp_i.uop.mem, disp_i.uop.rd_groups,
                            disp_i.uop.wr_groups, opnd_i.slot, opnd_i.c, opnd_i.a[GROUP_W-1:LANE_W],
-                           opnd_i.ctx[CTX_W-1:CtxFinal+1], fadd_tag};
+                           opnd_i.ctx[CTX_W-1:CtxFinal+1], fadd_tag,
+                           beat_active[MASK_STEP_W-1:NumAcc]};
 
   // Checks
 
   `MVU_ASSERT_INIT(CtxFits, CtxFinal < CTX_W)
   `MVU_ASSERT_INIT(TagFits, AccW <= FADD_TAG_W)
   `MVU_ASSERT_KNOWN(DispValidKnown, disp_valid_i, clk_i, rst_ni)
-  `MVU_ASSERT_KNOWN(RqValidKnown, rq_valid_o, clk_i, rst_ni)
   `MVU_ASSERT_KNOWN(WrValidKnown, wr_valid_o, clk_i, rst_ni)
   `MVU_ASSERT_KNOWN(CplValidKnown, cpl_valid_o, clk_i, rst_ni)
   `MVU_ASSERT(DispIsReduction, disp_valid_i |-> disp_i.uop.op <= OP_W'(PERM_FWREDUSUM), clk_i,
@@ -762,7 +704,6 @@ module mvu_perm_red
   `MVU_ASSERT(DispFpWidth, disp_valid_i && disp_insn.fp |-> disp_insn.width != SEW_8, clk_i, rst_ni)
   `MVU_ASSERT(DispWideWidth, disp_valid_i && disp_insn.widen |-> disp_i.uop.sew != SEW_64, clk_i,
               rst_ni)
-  `MVU_ASSERT_STABLE(RqStable, rq_valid_o, rq_ready_i, rq_o, clk_i, rst_ni)
   `MVU_ASSERT_STABLE(WrStable, wr_valid_o, wr_ready_i, wr_o, clk_i, rst_ni)
   `MVU_ASSERT(OpndOnlyRunning, opnd_valid_i |-> state_q == ST_RUN, clk_i, rst_ni)
   `MVU_ASSERT(OpndOwnSlot, opnd_valid_i |-> opnd_i.slot == insn_q.slot, clk_i, rst_ni)

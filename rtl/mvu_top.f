@@ -42,13 +42,18 @@ rtl/mvu_fdiv_lane.sv
 rtl/mvu_fdiv.sv
 rtl/mvu_perm_fadd.sv
 rtl/mvu_perm_fwiden.sv
+rtl/mvu_perm_red_elem.sv
+rtl/mvu_perm_red_acc.sv
 rtl/mvu_perm_red_alu.sv
+rtl/mvu_perm_red_beat.sv
+rtl/mvu_perm_red_step.sv
 rtl/mvu_perm_red.sv
 rtl/mvu_perm_move_step.sv
 rtl/mvu_perm_move_pack.sv
 rtl/mvu_perm_move_funnel.sv
 rtl/mvu_perm_move_gather.sv
 rtl/mvu_perm_move.sv
+rtl/mvu_perm_mask_step.sv
 rtl/mvu_perm_mask.sv
 rtl/mvu_perm.sv
 rtl/mvu_lsu_addr_walk.sv

@@ -659,6 +659,18 @@
     finish();
   endtask
 
+  // vcompress with every element selected at e8, m8, vl 512, so the packed
+  // result ends exactly on the last group of vd
+  task automatic test_perm_compress_full();
+    prologue();
+    perm_on();
+    set_config(512, 8, 3);
+    perm_add(perm_named("vmxnor.mm", 3, 3, 3));
+    perm_add(perm_named("vcompress.vm", 8, 16, 3));
+    perm_check();
+    finish();
+  endtask
+
   // Mask logic, vcpop, vfirst, the set-first group, viota and vid
   task automatic test_perm_mask();
     int configs[6][2] = '{'{8, 3}, '{8, 0}, '{16, 7}, '{32, 2}, '{64, 3}, '{16, 6}};
@@ -913,6 +925,7 @@
       "perm_fred_empty": test_perm_fred_empty();
       "perm_slide": test_perm_slide();
       "perm_gather": test_perm_gather();
+      "perm_compress_full": test_perm_compress_full();
       "perm_mask": test_perm_mask();
       "perm_scalar": test_perm_scalar();
       "perm_vl0": test_perm_vl0();
