@@ -80,10 +80,8 @@ Units
      - AXI master, read reorder buffer, load realignment, store data and
        strobes
 
-This build contains every unit (``UNITS_BUILT`` in ``mvu_pkg``). Decode
-answers strided, indexed and segment memory accesses with illegal
-instruction (``MEM_MODES_BUILT`` in ``mvu_pkg``), because ``mvu_lsu_addr``
-does not generate them yet.
+This build contains every unit (``UNITS_BUILT`` in ``mvu_pkg``) and every
+memory access kind (``MEM_MODES_BUILT``).
 
 Instruction flow
 ================
@@ -794,6 +792,20 @@ written to the register file one group per cycle. Writes use one id, so
 writes to one address complete in program order. Bursts never cross 4 KiB,
 and write bursts have at least 3 beats where the access allows, since 16
 outstanding writes must cover the memory latency.
+
+Strided, indexed and segment accesses leave ``mvu_lsu_addr`` as one run per
+active element, and a segment access as one run per active field element, in
+element order and within a segment in field order. Inactive elements get no
+run. For field f the run names the field's own register group (vd + f x EMUL,
+or vd + f for a fractional EMUL), so the data unit finds the mask bits of the
+group from the run alone. Each field element has its own translation buffer
+entry, so a fault in field f of segment i still sends the runs of fields 0
+to f - 1 of segment i before the closing run. A one-beat load run that falls
+in the 32-byte line its predecessor of the same load read last reuses that
+beat instead of reading again, so small strides and unit-stride segments read
+each line once. Single-element store runs give one AW per cycle until 16
+writes are open. The index and mask groups of these accesses are read by the
+pre-pass and released for WAR when the instruction completes.
 
 A load completes (``cpl`` on ``WP_LSD``) once every group has been written.
 A store completes once all its write beats have been sent, without waiting

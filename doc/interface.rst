@@ -495,8 +495,8 @@ element i > 0 sets vl to i, and the load retires without a trap. With
 This build
 ----------
 
-This build contains every unit. Strided, indexed and segment accesses are
-answered with illegal instruction until the memory units generate them.
+This build contains every unit and every memory access kind of the V
+specification, chapter 7.
 
 Kill
 ====

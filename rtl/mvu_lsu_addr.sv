@@ -1,9 +1,11 @@
 // Address unit of the load-store path. Memory instructions are taken in
 // program order and first run a translation pre-pass in mvu_lsu_addr_walk,
 // which asks the TLB once per page touched and keeps every page run in the
-// translation buffer. Here the runs resolve in order into pre-pass results,
-// and mvu_lsu_addr_send turns resolved runs into physical byte runs for
-// mvu_lsu_data, so the data phase never asks the TLB again.
+// translation buffer. Strided, indexed and segment accesses keep one entry
+// per active field element there instead. Here the entries resolve in order
+// into pre-pass results, and mvu_lsu_addr_send turns resolved entries into
+// physical byte runs for mvu_lsu_data, so the data phase never asks the TLB
+// again and never reads an index.
 `include "mvu_assert.svh"
 
 module mvu_lsu_addr
@@ -49,8 +51,9 @@ module mvu_lsu_addr
     // Data-phase index and mask reads
     output logic    dx_rq_valid_o,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only indexed accesses read operands in the data phase, and decode still
-    // rejects them, so this requester stays idle
+    // The data phase works from the addresses the pre-pass kept, so this
+    // requester stays idle and index and mask groups are released for WAR
+    // at completion
     input  logic    dx_rq_ready_i,
     output op_req_t dx_rq_o,
     input  logic    dx_opnd_valid_i,
@@ -70,7 +73,7 @@ module mvu_lsu_addr
   localparam int unsigned TbIdxW = $clog2(TB_DEPTH);
   localparam int unsigned TbPtrW = TbIdxW + 1;
   localparam int unsigned TlbCountW = $clog2(TLB_MAX_OUTSTANDING + 1);
-  localparam int unsigned WordW = VL_W - 5;
+  localparam int unsigned WordW = CTX_W - LSU_TAG_W;
 
   typedef logic [InsnIdxW-1:0] insn_idx_t;
   typedef logic [InsnPtrW-1:0] insn_ptr_t;
@@ -81,6 +84,14 @@ module mvu_lsu_addr
     return flush.valid && flush.slots[slot];
   endfunction
 
+  // Position of a field element: element index above the field bits
+  function automatic logic [1:0] field_bits(input logic [2:0] nf);
+    if (nf == 3'd0) return 2'd0;
+    if (nf == 3'd1) return 2'd1;
+    if (nf <= 3'd3) return 2'd2;
+    return 2'd3;
+  endfunction
+
   // Instruction table, a ring in program order
   lsu_insn_t insn_q[InsnDepth];
   logic [XLEN-1:0] insn_start_q[InsnDepth];
@@ -89,6 +100,16 @@ module mvu_lsu_addr
   logic [InsnDepth-1:0] insn_ended_q;
   logic [InsnDepth-1:0] insn_sent_q;
   logic [InsnDepth-1:0] insn_closed_q;
+
+  // Access kind, beside the instruction table
+  logic [InsnDepth-1:0] insn_elem_q;
+  logic [InsnDepth-1:0] insn_indexed_q;
+  logic [InsnDepth-1:0] insn_ordered_q;
+  logic [2:0] insn_nf_q[InsnDepth];
+  vsew_e insn_index_eew_q[InsnDepth];
+  logic [VREG_W-1:0] insn_index_reg_q[InsnDepth];
+  logic [1:0] insn_reg_step_q[InsnDepth];
+  logic [XLEN-1:0] insn_stride_q[InsnDepth];
   insn_ptr_t insn_head_q, insn_tail_q, mask_ptr_q;
   insn_ptr_t walk_ptr;
   logic [LSU_TAG_W-1:0] tag_q;
@@ -97,6 +118,9 @@ module mvu_lsu_addr
   tb_entry_t tb_q[TB_DEPTH];
   tb_ptr_t tb_res_q, tb_tail_q;
   tb_ptr_t tb_head;
+  logic [TB_DEPTH-1:0] tb_follow_q;
+  logic [PPN_W-1:0] follow_ppn_q;
+  logic follow_huge_q;
 
   // Mask prefetch
   logic [WordW-1:0] mask_word_q;
@@ -128,10 +152,30 @@ module mvu_lsu_addr
   logic fault_now;
   logic accept;
   lsu_insn_t new_insn;
+  logic new_elem, new_indexed;
+  vsew_e new_eew;
+  logic signed [3:0] new_emul;
+  logic [XLEN-1:0] new_stride;
 
   assign disp_ready_o = rst_ni && !insn_full && !flush_i.valid && !fault_now &&
       !(prepass_valid_q && prepass_q.kind == PP_FAULT);
   assign accept = disp_valid_i && disp_ready_o;
+
+  // Strided, indexed and segment accesses go element by element. Indexed data
+  // has the width SEW, and a field takes EMUL registers, or one at fractional EMUL.
+  assign new_indexed = disp_i.uop.mem.mop inside {MOP_INDEX_U, MOP_INDEX_O};
+  assign new_elem = disp_i.uop.mem.mop != MOP_UNIT ||
+      (disp_i.uop.mem.umop != UMOP_WHOLE && disp_i.uop.mem.nf != '0);
+  assign new_eew = new_indexed ? disp_i.uop.sew : disp_i.uop.mem.eew;
+  assign new_emul = $signed(
+      {2'b00, new_eew}
+  ) - $signed(
+      {2'b00, disp_i.uop.sew}
+  ) + $signed(
+      {disp_i.uop.lmul[2], disp_i.uop.lmul}
+  );
+  assign new_stride = disp_i.uop.mem.mop == MOP_STRIDED ? disp_i.uop.rs2 :
+      XLEN'({1'b0, disp_i.uop.mem.nf} + 4'd1) << disp_i.uop.mem.eew;
 
   always_comb begin
     new_insn.slot = disp_i.slot;
@@ -139,7 +183,7 @@ module mvu_lsu_addr
     new_insn.store = disp_i.uop.op == OP_W'(LSU_STORE);
     new_insn.masked = !disp_i.uop.vm;
     new_insn.ff = disp_i.uop.mem.umop == UMOP_FF && disp_i.uop.op == OP_W'(LSU_LOAD);
-    new_insn.eew = disp_i.uop.mem.eew;
+    new_insn.eew = new_eew;
     new_insn.vreg = disp_i.uop.vd;
     new_insn.base = disp_i.uop.scalar;
     new_insn.vstart = VL_W'(disp_i.uop.vstart);
@@ -147,7 +191,7 @@ module mvu_lsu_addr
   end
 
   // Pre-pass walker
-  logic tb_alloc, rec_close, rec_last, rec_extend;
+  logic tb_alloc, tb_follow, rec_close, rec_last, rec_extend;
   tb_entry_t tb_new;
   tb_idx_t rec_idx;
   logic [VL_W-1:0] rec_end_elem;
@@ -159,33 +203,39 @@ module mvu_lsu_addr
   mvu_lsu_addr_walk #(
       .TB_DEPTH(TB_DEPTH)
   ) u_walk (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .flush_i        (flush_i),
-      .insn_i         (insn_q),
-      .insn_dead_i    (insn_dead_q),
-      .insn_ended_i   (insn_ended_q),
-      .insn_start_i   (insn_start_q),
-      .insn_tail_i    (insn_tail_q),
-      .walk_ptr_o     (walk_ptr),
-      .tb_i           (tb_q),
-      .tb_tail_i      (tb_tail_q[TbIdxW-1:0]),
-      .tb_has_room_i  (tb_has_room),
-      .tb_alloc_o     (tb_alloc),
-      .tb_new_o       (tb_new),
-      .rec_idx_o      (rec_idx),
-      .rec_close_o    (rec_close),
-      .rec_last_o     (rec_last),
-      .rec_extend_o   (rec_extend),
-      .rec_end_elem_o (rec_end_elem),
-      .tlb_room_i     (tlb_room),
-      .tlb_push_o     (tlb_push),
-      .tlb_req_valid_o(tlb_req_valid_o),
-      .tlb_req_ready_i(tlb_req_ready_i),
-      .tlb_req_o      (tlb_req_o),
-      .px_opnd_valid_i(px_opnd_valid_i),
-      .px_opnd_ready_o(px_opnd_ready_o),
-      .px_opnd_i      (px_opnd_i)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .flush_i         (flush_i),
+      .insn_i          (insn_q),
+      .insn_dead_i     (insn_dead_q),
+      .insn_ended_i    (insn_ended_q),
+      .insn_start_i    (insn_start_q),
+      .insn_tail_i     (insn_tail_q),
+      .walk_ptr_o      (walk_ptr),
+      .insn_elem_i     (insn_elem_q),
+      .insn_indexed_i  (insn_indexed_q),
+      .insn_nf_i       (insn_nf_q),
+      .insn_index_eew_i(insn_index_eew_q),
+      .insn_stride_i   (insn_stride_q),
+      .tb_i            (tb_q),
+      .tb_tail_i       (tb_tail_q[TbIdxW-1:0]),
+      .tb_has_room_i   (tb_has_room),
+      .tb_alloc_o      (tb_alloc),
+      .tb_new_o        (tb_new),
+      .tb_follow_o     (tb_follow),
+      .rec_idx_o       (rec_idx),
+      .rec_close_o     (rec_close),
+      .rec_last_o      (rec_last),
+      .rec_extend_o    (rec_extend),
+      .rec_end_elem_o  (rec_end_elem),
+      .tlb_room_i      (tlb_room),
+      .tlb_push_o      (tlb_push),
+      .tlb_req_valid_o (tlb_req_valid_o),
+      .tlb_req_ready_i (tlb_req_ready_i),
+      .tlb_req_o       (tlb_req_o),
+      .px_opnd_valid_i (px_opnd_valid_i),
+      .px_opnd_ready_o (px_opnd_ready_o),
+      .px_opnd_i       (px_opnd_i)
   );
 
   // Translation responses, matched in request order
@@ -217,8 +267,11 @@ module mvu_lsu_addr
   tb_entry_t res_entry;
   lsu_insn_t res_insn;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic res_go, res_dead, res_fault;
+  logic res_go, res_dead, res_fault, res_follow, res_take;
   logic res_rsp_now, res_translated, res_page_fault, res_access_fault;
+  logic [PPN_W-1:0] res_ppn;
+  logic res_huge;
+  logic [VL_W-1:0] res_elem;
   tb_outcome_e res_outcome;
   logic pp_valid;
   prepass_t pp;
@@ -229,7 +282,12 @@ module mvu_lsu_addr
   assign res_insn = insn_q[res_entry.insn];
   assign res_rsp_now = tlb_rsp_valid_i && rsp_fifo_valid && rsp_idx == res_idx &&
       tb_res_q != tb_tail_q;
-  assign res_translated = res_entry.translated || res_rsp_now;
+  assign res_follow = tb_follow_q[res_idx];
+  assign res_translated = res_entry.translated || res_rsp_now || res_follow;
+  assign res_take = res_rsp_now || res_follow;
+  assign res_ppn = res_rsp_now ? tlb_rsp_i.ppn : follow_ppn_q;
+  assign res_huge = res_rsp_now ? tlb_rsp_i.huge : follow_huge_q;
+  assign res_elem = res_entry.first_elem >> field_bits(insn_nf_q[res_entry.insn]);
   assign res_page_fault = res_rsp_now ? tlb_rsp_i.status == TLB_PAGE_FAULT : res_entry.page_fault;
   assign res_access_fault = res_rsp_now ? tlb_rsp_i.status == TLB_ACCESS_FAULT :
       res_entry.access_fault;
@@ -249,14 +307,14 @@ module mvu_lsu_addr
     pp.kind = PP_CLEAR;
     pp.cause = CAUSE_LD_PAGE;
     pp.tval = res_entry.vaddr;
-    pp.elem = ELEM_IDX_W'(res_entry.first_elem);
+    pp.elem = ELEM_IDX_W'(res_elem);
     if (res_go) begin
       if (res_dead) begin
         res_outcome = TB_DROP;
       end else if (res_fault) begin
         res_outcome = TB_END;
         pp_valid = 1'b1;
-        if (res_insn.ff && res_entry.first_elem != '0) begin
+        if (res_insn.ff && res_elem != '0) begin
           pp.kind = PP_TRIM;
         end else begin
           pp.kind = PP_FAULT;
@@ -300,42 +358,52 @@ module mvu_lsu_addr
   mvu_lsu_addr_send #(
       .TB_DEPTH(TB_DEPTH)
   ) u_send (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .flush_i      (flush_i),
-      .insn_i       (insn_q),
-      .tb_i         (tb_q),
-      .insn_dead_i  (insn_dead_q),
-      .insn_sent_i  (insn_sent_q),
-      .tb_head_o    (tb_head),
-      .tb_res_i     (tb_res_q),
-      .res_go_i     (res_go),
-      .res_outcome_i(res_outcome),
-      .res_rsp_now_i(res_rsp_now),
-      .tlb_rsp_i    (tlb_rsp_i),
-      .send_o       (data_send),
-      .send_insn_o  (send_insn),
-      .send_last_o  (send_last),
-      .txn_valid_o  (txn_valid_o),
-      .txn_ready_i  (txn_ready_i),
-      .txn_o        (txn_o)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flush_i        (flush_i),
+      .insn_i         (insn_q),
+      .tb_i           (tb_q),
+      .insn_dead_i    (insn_dead_q),
+      .insn_sent_i    (insn_sent_q),
+      .insn_elem_i    (insn_elem_q),
+      .insn_ordered_i (insn_ordered_q),
+      .insn_nf_i      (insn_nf_q),
+      .insn_reg_step_i(insn_reg_step_q),
+      .tb_head_o      (tb_head),
+      .tb_res_i       (tb_res_q),
+      .res_go_i       (res_go),
+      .res_outcome_i  (res_outcome),
+      .res_take_i     (res_take),
+      .res_ppn_i      (res_ppn),
+      .res_huge_i     (res_huge),
+      .send_o         (data_send),
+      .send_insn_o    (send_insn),
+      .send_last_o    (send_last),
+      .txn_valid_o    (txn_valid_o),
+      .txn_ready_i    (txn_ready_i),
+      .txn_o          (txn_o)
   );
 
-  // Mask prefetch, one word of 32 elements per request
+  // Mask and index prefetch, one word of 32 elements or one index group per
+  // request
   insn_idx_t mask_idx;
   // Only some fields are used here
   /* verilator lint_off UNUSEDSIGNAL */
   lsu_insn_t mask_insn;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic mask_active, mask_skip, mask_issue;
+  logic mask_active, mask_skip, mask_issue, mask_indexed;
   logic [WordW-1:0] mask_word, mask_last_word;
+  logic [2:0] mask_shift;
 
   assign mask_idx = mask_ptr_q[InsnIdxW-1:0];
   assign mask_insn = insn_q[mask_idx];
+  assign mask_indexed = insn_indexed_q[mask_idx];
   assign mask_active = mask_ptr_q != insn_tail_q;
-  assign mask_word = mask_started_q ? mask_word_q : mask_insn.vstart[VL_W-1:5];
-  assign mask_last_word = WordW'((mask_insn.vl - 1'b1) >> 5);
-  assign mask_skip = !mask_insn.masked || insn_dead_q[mask_idx] || insn_ended_q[mask_idx] ||
+  assign mask_shift = mask_indexed ? 3'(5 - int'(insn_index_eew_q[mask_idx])) : 3'd5;
+  assign mask_word = mask_started_q ? mask_word_q : WordW'(mask_insn.vstart >> mask_shift);
+  assign mask_last_word = WordW'((mask_insn.vl - 1'b1) >> mask_shift);
+  assign mask_skip = !(mask_insn.masked || mask_indexed) || insn_dead_q[mask_idx] ||
+      insn_ended_q[mask_idx] ||
       slot_flushed(
       flush_i, mask_insn.slot
   ) || mask_insn.vstart >= mask_insn.vl || (walk_ptr - insn_head_q) > (mask_ptr_q - insn_head_q);
@@ -400,6 +468,16 @@ module mvu_lsu_addr
       insn_q[insn_tail_q[InsnIdxW-1:0]] <= new_insn;
       insn_start_q[insn_tail_q[InsnIdxW-1:0]] <= disp_i.uop.scalar +
           (XLEN'(disp_i.uop.vstart) << disp_i.uop.mem.eew);
+      insn_elem_q[insn_tail_q[InsnIdxW-1:0]] <= new_elem;
+      insn_indexed_q[insn_tail_q[InsnIdxW-1:0]] <= new_indexed;
+      insn_ordered_q[insn_tail_q[InsnIdxW-1:0]] <=
+          disp_i.uop.mem.mop == MOP_INDEX_O && disp_i.uop.op == OP_W'(LSU_LOAD);
+      insn_nf_q[insn_tail_q[InsnIdxW-1:0]] <= new_elem ? disp_i.uop.mem.nf : '0;
+      insn_index_eew_q[insn_tail_q[InsnIdxW-1:0]] <= disp_i.uop.mem.eew;
+      insn_index_reg_q[insn_tail_q[InsnIdxW-1:0]] <= disp_i.uop.vs2;
+      insn_reg_step_q[insn_tail_q[InsnIdxW-1:0]] <= new_emul[3] ? 2'd0 :
+          (new_emul[2] ? 2'd3 : new_emul[1:0]);
+      insn_stride_q[insn_tail_q[InsnIdxW-1:0]] <= new_stride;
     end
   end
 
@@ -428,6 +506,7 @@ module mvu_lsu_addr
     end
     if (tb_alloc) begin
       tb_q[tb_tail_q[TbIdxW-1:0]] <= tb_new;
+      tb_follow_q[tb_tail_q[TbIdxW-1:0]] <= tb_follow;
     end
     if (tlb_rsp_valid_i) begin
       tb_q[rsp_idx].translated <= 1'b1;
@@ -438,6 +517,18 @@ module mvu_lsu_addr
     end
     if (res_go) begin
       tb_q[res_idx].outcome <= res_outcome;
+    end
+    if (res_go && res_follow) begin
+      tb_q[res_idx].ppn <= follow_ppn_q;
+      tb_q[res_idx].huge_page <= follow_huge_q;
+    end
+  end
+
+  // Translation of the page that the next following entries share
+  always_ff @(posedge clk_i) begin
+    if (res_go && res_entry.kind == TB_PAGE && !res_follow) begin
+      follow_ppn_q  <= res_rsp_now ? tlb_rsp_i.ppn : res_entry.ppn;
+      follow_huge_q <= res_rsp_now ? tlb_rsp_i.huge : res_entry.huge_page;
     end
   end
 
@@ -476,8 +567,13 @@ module mvu_lsu_addr
         px_rq_q <= '0;
         px_rq_q.slot <= mask_insn.slot;
         px_rq_q.ctx <= {mask_insn.tag, (CTX_W - LSU_TAG_W)'(mask_word)};
-        px_rq_q.mask_valid <= 1'b1;
-        px_rq_q.mask_base <= ELEM_IDX_W'({mask_word, 5'b0});
+        px_rq_q.mask_valid <= mask_insn.masked;
+        px_rq_q.mask_base <= ELEM_IDX_W'(ELEM_IDX_W'(mask_word) << mask_shift);
+        px_rq_q.a.valid <= mask_indexed;
+        px_rq_q.a.read <= mask_indexed;
+        px_rq_q.a.group <= GROUP_IDX_W'({insn_index_reg_q[mask_idx], 1'b0}) +
+            GROUP_IDX_W'(mask_word);
+        px_rq_q.a.eew <= insn_index_eew_q[mask_idx];
       end else if (px_rq_ready_i || px_rq_flushed) begin
         px_rq_valid_q <= 1'b0;
       end
@@ -515,7 +611,7 @@ module mvu_lsu_addr
   `MVU_ASSERT(TlbRspInOrder, tlb_rsp_valid_i |-> tlb_rsp_i.id == rsp_id_q, clk_i, rst_ni)
   `MVU_ASSERT(TlbPendingTracked, rsp_count == tlb_pend_q, clk_i, rst_ni)
   `MVU_ASSERT(TlbRspRoom, tlb_push |-> rsp_fifo_ready, clk_i, rst_ni)
-  `MVU_ASSERT(UnitStrideOnly, accept |-> disp_i.uop.mem.mop == MOP_UNIT, clk_i, rst_ni)
+  `MVU_ASSERT(FollowNeverAsks, res_rsp_now |-> !res_follow, clk_i, rst_ni)
   `MVU_ASSERT(NoIndexOperands, !dx_opnd_valid_i, clk_i, rst_ni)
   `MVU_ASSERT(ResolveInsideBuffer, tb_ptr_t'(tb_res_q - tb_head) <= tb_ptr_t'(tb_tail_q - tb_head),
               clk_i, rst_ni)

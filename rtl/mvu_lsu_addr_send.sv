@@ -1,8 +1,9 @@
 // Data-phase engine of the address unit. We take translation buffer runs
 // from the head in order once they have resolved, drop those of dead or
 // flushed instructions and turn the rest into physical byte runs for
-// mvu_lsu_data. The head may be the run resolving in this cycle, in which case
-// its translation is taken straight from the TLB response.
+// mvu_lsu_data, one per field element for strided, indexed and segment
+// accesses. The head may be the run resolving in this cycle, in which case its
+// translation is taken straight from the resolution.
 `include "mvu_assert.svh"
 
 module mvu_lsu_addr_send
@@ -18,22 +19,24 @@ module mvu_lsu_addr_send
     // Instruction table and translation buffer
     // Only some fields are used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  lsu_insn_t                 insn_i     [NUM_SLOTS],
-    input  tb_entry_t                 tb_i       [ TB_DEPTH],
+    input  lsu_insn_t                 insn_i         [NUM_SLOTS],
+    input  tb_entry_t                 tb_i           [ TB_DEPTH],
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic      [NUM_SLOTS-1:0] insn_dead_i,
     input  logic      [NUM_SLOTS-1:0] insn_sent_i,
+    input  logic      [NUM_SLOTS-1:0] insn_elem_i,
+    input  logic      [NUM_SLOTS-1:0] insn_ordered_i,
+    input  logic      [          2:0] insn_nf_i      [NUM_SLOTS],
+    input  logic      [          1:0] insn_reg_step_i[NUM_SLOTS],
     output logic      [   TbPtrW-1:0] tb_head_o,
 
     // Resolution of this cycle
     input logic        [TbPtrW-1:0] tb_res_i,
     input logic                     res_go_i,
     input tb_outcome_e              res_outcome_i,
-    input logic                     res_rsp_now_i,
-    // Only the translation is used here
-    /* verilator lint_off UNUSEDSIGNAL */
-    input tlb_rsp_t                 tlb_rsp_i,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                     res_take_i,
+    input logic        [ PPN_W-1:0] res_ppn_i,
+    input logic                     res_huge_i,
 
     // Head run leaving the buffer
     output logic              send_o,
@@ -56,6 +59,13 @@ module mvu_lsu_addr_send
 
   function automatic logic [XLEN-1:0] scale(input logic [VL_W-1:0] count, input vsew_e eew);
     return XLEN'(count) << eew;
+  endfunction
+
+  function automatic logic [1:0] field_bits(input logic [2:0] nf);
+    if (nf == 3'd0) return 2'd0;
+    if (nf == 3'd1) return 2'd1;
+    if (nf <= 3'd3) return 2'd2;
+    return 2'd3;
   endfunction
 
   logic [TbPtrW-1:0] tb_head_q;
@@ -82,14 +92,28 @@ module mvu_lsu_addr_send
   assign head_insn = insn_i[head_entry.insn];
   assign head_resolving = tb_head_q == tb_res_i;
   assign head_outcome = head_resolving ? res_outcome_i : head_entry.outcome;
-  assign head_ppn = head_resolving && res_rsp_now_i ? tlb_rsp_i.ppn : head_entry.ppn;
-  assign head_huge = head_resolving && res_rsp_now_i ? tlb_rsp_i.huge : head_entry.huge_page;
+  assign head_ppn = head_resolving && res_take_i ? res_ppn_i : head_entry.ppn;
+  assign head_huge = head_resolving && res_take_i ? res_huge_i : head_entry.huge_page;
   assign data_go = !head_resolving || res_go_i;
   assign data_drop = data_go && (head_outcome == TB_DROP ||
       insn_dead_i[head_entry.insn] || slot_flushed(
       flush_i, head_insn.slot
   ));
   assign data_send = data_go && !data_drop && (!txn_valid_q || txn_ready_i);
+
+  // Field element of an element run: element index above the field bits
+  logic head_elem;
+  logic [1:0] head_field_bits;
+  logic [VL_W-1:0] head_index;
+  logic [2:0] head_field;
+  logic [VREG_W-1:0] head_field_reg;
+
+  assign head_elem = insn_elem_i[head_entry.insn];
+  assign head_field_bits = field_bits(insn_nf_i[head_entry.insn]);
+  assign head_index = head_entry.first_elem >> head_field_bits;
+  assign head_field = 3'(head_entry.first_elem) & 3'((4'd1 << head_field_bits) - 1'b1);
+  assign head_field_reg = head_insn.vreg +
+      VREG_W'(VREG_W'(head_field) << insn_reg_step_i[head_entry.insn]);
 
   always_comb begin
     logic [PADDR_W-1:0] phys;
@@ -112,6 +136,13 @@ module mvu_lsu_addr_send
       txn_new.vrf_byte = VRF_BYTE_W'({head_insn.vreg, 6'b0}) +
           VRF_BYTE_W'(scale(head_entry.first_elem, head_insn.eew));
       txn_new.last = head_entry.last;
+      if (head_elem) begin
+        txn_new.vreg = head_field_reg;
+        txn_new.nbytes = TXN_BYTES_W'(1) << head_insn.eew;
+        txn_new.vrf_byte = VRF_BYTE_W'({head_field_reg, 6'b0}) +
+            VRF_BYTE_W'(scale(head_index, head_insn.eew));
+        txn_new.ordered = insn_ordered_i[head_entry.insn];
+      end
     end else begin
       txn_new.last = 1'b1;
     end

@@ -1,8 +1,11 @@
 // Translation pre-pass walker of the address unit, in two stages. The step
 // stage takes one instruction at a time and cuts its active elements into
-// steps, a 4 KiB page or a mask word each. The decide stage places every step
-// in the translation buffer, opening a page run and asking the TLB once per
-// page touched, or growing the open run while steps stay on its page.
+// steps, a 4 KiB page or a mask word each for unit-stride accesses and one
+// field element each for strided, indexed and segment accesses. The decide
+// stage places every step in the translation buffer, opening a page run and
+// asking the TLB once per page touched, or growing the open run while steps
+// stay on its page. A field element on the page of the one before gets an
+// entry of its own that follows that page's translation.
 `include "mvu_assert.svh"
 
 module mvu_lsu_addr_walk
@@ -30,6 +33,13 @@ module mvu_lsu_addr_walk
     input  logic      [ InsnPtrW-1:0] insn_tail_i,
     output logic      [ InsnPtrW-1:0] walk_ptr_o,
 
+    // Access kind of each instruction
+    input logic  [NUM_SLOTS-1:0] insn_elem_i,
+    input logic  [NUM_SLOTS-1:0] insn_indexed_i,
+    input logic  [          2:0] insn_nf_i       [NUM_SLOTS],
+    input vsew_e                 insn_index_eew_i[NUM_SLOTS],
+    input logic  [     XLEN-1:0] insn_stride_i   [NUM_SLOTS],
+
     // Translation buffer
     // Only the translation of the open record is used here
     /* verilator lint_off UNUSEDSIGNAL */
@@ -39,6 +49,7 @@ module mvu_lsu_addr_walk
     input  logic                   tb_has_room_i,
     output logic                   tb_alloc_o,
     output tb_entry_t              tb_new_o,
+    output logic                   tb_follow_o,
     output logic      [TbIdxW-1:0] rec_idx_o,
     output logic                   rec_close_o,
     output logic                   rec_last_o,
@@ -52,7 +63,8 @@ module mvu_lsu_addr_walk
     input  logic     tlb_req_ready_i,
     output tlb_req_t tlb_req_o,
 
-    // Mask words, which use the mask and tag of an operand only
+    // Mask words and index groups, which use the first operand, the mask
+    // and the tag of an operand only
     input  logic  px_opnd_valid_i,
     output logic  px_opnd_ready_o,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -61,7 +73,7 @@ module mvu_lsu_addr_walk
 );
 
   localparam int unsigned InsnIdxW = SLOT_W;
-  localparam int unsigned WordW = VL_W - 5;
+  localparam int unsigned WordW = CTX_W - LSU_TAG_W;
   localparam int unsigned SpanW = PAGE_OFFSET_W + 2;
   localparam int unsigned OffsetW = PAGE_OFFSET_W;
   localparam int unsigned HugeVpnW = VPN_W - (HUGE_OFFSET_W - PAGE_OFFSET_W);
@@ -75,6 +87,7 @@ module mvu_lsu_addr_walk
     logic [LSU_TAG_W-1:0]   tag;
     logic [WordW-1:0]       word;
     logic [MASK_STEP_W-1:0] mask;
+    logic [GROUP_W-1:0]     index;
   } word_t;
 
   // One step of one instruction. Every element of a step starts inside the
@@ -82,6 +95,7 @@ module mvu_lsu_addr_walk
   typedef struct packed {
     insn_idx_t              insn;
     logic [SLOT_W-1:0]      slot;
+    logic                   elem;
     logic                   store;
     vsew_e                  eew;
     logic                   dead;
@@ -109,16 +123,18 @@ module mvu_lsu_addr_walk
       .DEPTH (WordDepth),
       .data_t(word_t)
   ) u_word_fifo (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .flush_i(1'b0),
       .push_valid_i(px_opnd_valid_i),
       .push_ready_o(word_push_ready),
-      .push_data_i ({px_opnd_i.ctx[CTX_W-1-:LSU_TAG_W], px_opnd_i.ctx[WordW-1:0], px_opnd_i.mask}),
-      .pop_valid_o (word_valid),
-      .pop_ready_i (word_pop),
-      .pop_data_o  (word_head),
-      .count_o     (word_count)
+      .push_data_i({
+        px_opnd_i.ctx[CTX_W-1-:LSU_TAG_W], px_opnd_i.ctx[WordW-1:0], px_opnd_i.mask, px_opnd_i.a
+      }),
+      .pop_valid_o(word_valid),
+      .pop_ready_i(word_pop),
+      .pop_data_o(word_head),
+      .count_o(word_count)
   );
 
   assign px_opnd_ready_o = rst_ni && word_push_ready;
@@ -149,7 +165,7 @@ module mvu_lsu_addr_walk
   lsu_insn_t step_insn;
   logic [XLEN-1:0] start_addr;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic step_active, step_insn_dead, step_empty, step_misaligned;
+  logic step_active, step_insn_dead, step_empty, step_misaligned, step_elem;
   logic [VL_W-1:0] cur_elem;
   logic [VPN_W-1:0] cur_page;
   logic [OffsetW-1:0] cur_offset;
@@ -158,6 +174,7 @@ module mvu_lsu_addr_walk
   assign step_insn = insn_i[step_idx];
   assign start_addr = insn_start_i[step_idx];
   assign step_active = step_ptr_q != insn_tail_i;
+  assign step_elem = insn_elem_i[step_idx];
   assign step_insn_dead = insn_dead_i[step_idx] || insn_ended_i[step_idx] || slot_flushed(
       flush_i, step_insn.slot
   );
@@ -194,10 +211,52 @@ module mvu_lsu_addr_walk
 
   assign step_len   = step_end - cur_elem;
   assign offset_sum = (OffsetW + 1)'(cur_offset) + ((OffsetW + 1)'(step_len) << step_insn.eew);
-  assign step_last  = step_insn_dead || step_empty || step_end == step_insn.vl;
+  // Field elements of strided, indexed and segment accesses
+  logic elem_live, elem_restart, elem_valid, elem_active, elem_last, elem_pop;
+  logic elem_misaligned;
+  logic [VL_W-1:0] elem_pos;
+  logic [XLEN-1:0] elem_vaddr;
+
+  assign elem_live = step_active && step_elem && !step_insn_dead && !step_empty;
+  assign elem_restart = abandon || (emit && step_last);
+
+  mvu_lsu_addr_elem u_elem (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .live_i       (elem_live),
+      .restart_i    (elem_restart),
+      .tag_i        (step_insn.tag),
+      .masked_i     (step_insn.masked),
+      .indexed_i    (insn_indexed_i[step_idx]),
+      .eew_i        (step_insn.eew),
+      .index_eew_i  (insn_index_eew_i[step_idx]),
+      .nf_i         (insn_nf_i[step_idx]),
+      .base_i       (step_insn.base),
+      .stride_i     (insn_stride_i[step_idx]),
+      .vstart_i     (step_insn.vstart),
+      .vl_i         (step_insn.vl),
+      .chunk_valid_i(word_valid),
+      .chunk_tag_i  (word_head.tag),
+      .chunk_num_i  (word_head.word),
+      .chunk_mask_i (word_head.mask),
+      .chunk_index_i(word_head.index),
+      .chunk_pop_o  (elem_pop),
+      .valid_o      (elem_valid),
+      .take_i       (emit),
+      .pos_o        (elem_pos),
+      .vaddr_o      (elem_vaddr),
+      .active_o     (elem_active),
+      .last_o       (elem_last)
+  );
+
+  assign elem_misaligned = (elem_vaddr[2:0] & 3'((4'(1) << step_insn.eew) - 1'b1)) != '0;
+
+  assign step_last = step_insn_dead || step_empty ||
+      (step_elem ? elem_last : step_end == step_insn.vl);
 
   // Mask word of the step, tagged {instruction tag, word}
-  assign need_word  = step_active && !step_insn_dead && !step_empty && step_insn.masked;
+  assign need_word = step_active && !step_elem && !step_insn_dead && !step_empty &&
+      step_insn.masked;
   assign word_stale = need_word && word_valid && word_head.tag != step_insn.tag;
   assign word_ready = need_word && word_valid && !word_stale;
 
@@ -212,6 +271,7 @@ module mvu_lsu_addr_walk
     step_new = '0;
     step_new.insn = step_idx;
     step_new.slot = step_insn.slot;
+    step_new.elem = step_elem;
     step_new.store = step_insn.store;
     step_new.eew = step_insn.eew;
     step_new.dead = step_insn_dead;
@@ -223,12 +283,21 @@ module mvu_lsu_addr_walk
     step_new.first = cur_elem;
     step_new.step_end = step_end;
     step_new.bits = step_bits;
+    if (step_elem) begin
+      step_new.no_active = step_empty || !elem_active;
+      step_new.misaligned = elem_misaligned;
+      step_new.page = elem_vaddr[XLEN-1:PAGE_OFFSET_W];
+      step_new.offset = elem_vaddr[PAGE_OFFSET_W-1:0];
+      step_new.first = elem_pos;
+      step_new.step_end = elem_pos + 1'b1;
+      step_new.bits = MASK_STEP_W'(elem_active);
+    end
   end
 
   assign emit = step_active && !abandon && step_take &&
-      (step_insn_dead || step_empty || !step_insn.masked || word_ready);
-  assign word_pop = word_stale ||
-      (emit && word_ready && (step_last || SpanW'(step_end) == word_end));
+      (step_insn_dead || step_empty || (step_elem ? elem_valid : (!step_insn.masked || word_ready)));
+  assign word_pop = step_elem ? elem_pop : (word_stale ||
+      (emit && word_ready && (step_last || SpanW'(step_end) == word_end)));
 
   // Step stage registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -242,7 +311,7 @@ module mvu_lsu_addr_walk
       if (abandon || (emit && step_last)) begin
         step_ptr_q <= step_ptr_q + 1'b1;
         started_q  <= 1'b0;
-      end else if (emit) begin
+      end else if (emit && !step_elem) begin
         started_q <= 1'b1;
         cur_elem_q <= step_end;
         offset_q <= offset_sum[OffsetW-1:0];
@@ -280,8 +349,11 @@ module mvu_lsu_addr_walk
   assign rec_huge = tb_i[rec_idx_q].huge_page;
   assign same_4k = rec_open_q && step_q.page == rec_page_q;
   assign same_2m = rec_open_q && step_q.page[VPN_W-1-:HugeVpnW] == rec_page_q[VPN_W-1-:HugeVpnW];
-  assign in_rec = same_4k || (same_2m && rec_translated && rec_huge);
-  assign must_wait = same_2m && !same_4k && !rec_translated;
+
+  // Field elements follow a 4 KiB page only, as the entry that asked may
+  // have left the buffer by the time its translation would be read here
+  assign in_rec = same_4k || (!step_q.elem && same_2m && rec_translated && rec_huge);
+  assign must_wait = !step_q.elem && same_2m && !same_4k && !rec_translated;
   assign tlb_slot_free = (!tlb_req_valid_q || tlb_req_ready_i) && tlb_room_i;
 
   typedef enum logic [2:0] {
@@ -289,6 +361,7 @@ module mvu_lsu_addr_walk
     WALK_SKIP,
     WALK_STEP,
     WALK_EXTEND,
+    WALK_FOLLOW,
     WALK_PAGE,
     WALK_MISALIGN,
     WALK_EMPTY
@@ -318,9 +391,14 @@ module mvu_lsu_addr_walk
           walk_action = WALK_MISALIGN;
           walk_next_insn = 1'b1;
         end
-      end else if (in_rec) begin
+      end else if (in_rec && !step_q.elem) begin
         walk_action = WALK_EXTEND;
         walk_next_insn = step_q.last;
+      end else if (in_rec) begin
+        if (tb_has_room_i) begin
+          walk_action = WALK_FOLLOW;
+          walk_next_insn = step_q.last;
+        end
       end else if (!must_wait && tb_has_room_i && tlb_slot_free) begin
         walk_action = WALK_PAGE;
         walk_next_insn = step_q.last;
@@ -335,7 +413,7 @@ module mvu_lsu_addr_walk
   logic tb_alloc;
   tb_entry_t tb_new;
 
-  assign tb_alloc = walk_action inside {WALK_PAGE, WALK_MISALIGN, WALK_EMPTY};
+  assign tb_alloc = walk_action inside {WALK_PAGE, WALK_FOLLOW, WALK_MISALIGN, WALK_EMPTY};
 
   always_comb begin
     tb_new = '0;
@@ -365,7 +443,8 @@ module mvu_lsu_addr_walk
 
   logic rec_close;
 
-  assign rec_close = rec_open_q && (walk_action inside {WALK_PAGE, WALK_MISALIGN, WALK_SKIP} ||
+  assign rec_close = rec_open_q &&
+      (walk_action inside {WALK_PAGE, WALK_FOLLOW, WALK_MISALIGN, WALK_SKIP} ||
       (walk_action inside {WALK_STEP, WALK_EXTEND} && walk_next_insn));
 
   // Decide stage registers
@@ -391,6 +470,9 @@ module mvu_lsu_addr_walk
         rec_idx_q  <= tb_tail_i;
         rec_page_q <= step_q.page;
         has_rec_q  <= 1'b1;
+      end
+      if (walk_action == WALK_FOLLOW) begin
+        rec_idx_q <= tb_tail_i;
       end
       if (walk_next_insn) begin
         walk_ptr_q <= walk_ptr_q + 1'b1;
@@ -422,6 +504,7 @@ module mvu_lsu_addr_walk
   assign walk_ptr_o = walk_ptr_q;
   assign tb_alloc_o = tb_alloc;
   assign tb_new_o = tb_new;
+  assign tb_follow_o = walk_action == WALK_FOLLOW;
   assign rec_idx_o = rec_idx_q;
   assign rec_close_o = rec_close;
   assign rec_last_o = walk_action inside {WALK_STEP, WALK_EXTEND, WALK_SKIP} && !step_dead;
@@ -435,13 +518,16 @@ module mvu_lsu_addr_walk
   `MVU_ASSERT(TlbReqHasRoom, tlb_push_o |-> tlb_room_i && (!tlb_req_valid_q || tlb_req_ready_i),
               clk_i, rst_ni)
   `MVU_ASSERT(TbNoOverflow, tb_alloc |-> tb_has_room_i, clk_i, rst_ni)
-  `MVU_ASSERT(MaskWordInOrder, word_ready |-> word_head.word == cur_elem[VL_W-1:5], clk_i, rst_ni)
+  `MVU_ASSERT(MaskWordInOrder, word_ready |-> word_head.word == WordW'(cur_elem[VL_W-1:5]), clk_i,
+              rst_ni)
   `MVU_ASSERT(RecordOpenToExtend, rec_extend_o |-> rec_open_q, clk_i, rst_ni)
-  `MVU_ASSERT(StepInsideInsn, emit |-> step_end > cur_elem || step_insn_dead || step_empty, clk_i,
+  `MVU_ASSERT(FollowSamePage, tb_follow_o |-> rec_open_q && step_q.elem && same_4k, clk_i, rst_ni)
+  `MVU_ASSERT(StepInsideInsn,
+              emit && !step_elem |-> step_end > cur_elem || step_insn_dead || step_empty, clk_i,
               rst_ni)
   `MVU_ASSERT(
       StepEndsAtPage,
-      emit && !step_insn_dead && !step_empty && offset_sum[OffsetW] |-> SpanW'(step_end) == page_end,
+      emit && !step_elem && !step_insn_dead && !step_empty && offset_sum[OffsetW] |-> SpanW'(step_end) == page_end,
       clk_i, rst_ni)
   `MVU_ASSERT(WordQueueBound, word_count <= 2'(WordDepth), clk_i, rst_ni)
   `MVU_ASSERT(WalkBehindStep, insn_ptr_t'(step_ptr_q - walk_ptr_q) <= insn_ptr_t'(1), clk_i, rst_ni)

@@ -9,10 +9,14 @@ module mvu_lsu_data
   import mvu_pkg::*;
 #(
     parameter int unsigned ROB_DEPTH = 64,
-    parameter int unsigned RUN_DEPTH = 8,
+    // A load run waits in the run ring from intake until its data is merged,
+    // and in the issue ring only until its bursts and permissions are asked
+    parameter int unsigned RUN_DEPTH = 32,
+    parameter int unsigned ISSUE_DEPTH = 8,
     // A store run leaves once its beats are assembled, so the store side
     // needs fewer runs than the load side, whose runs wait for their data
-    parameter int unsigned STORE_RUN_DEPTH = 4,
+    parameter int unsigned STORE_RUN_DEPTH = 16,
+    parameter int unsigned STORE_ISSUE_DEPTH = 4,
     parameter int unsigned MAX_READ_BEATS = 16,
     parameter int unsigned MAX_WRITE_BEATS = 16
 ) (
@@ -111,6 +115,7 @@ module mvu_lsu_data
   mvu_lsu_load #(
       .ROB_DEPTH  (ROB_DEPTH),
       .RUN_DEPTH  (RUN_DEPTH),
+      .ISSUE_DEPTH(ISSUE_DEPTH),
       .MAX_BEATS  (MAX_READ_BEATS),
       .WRITE_SPANS(WriteSpans)
   ) u_load (
@@ -160,6 +165,7 @@ module mvu_lsu_data
 
   mvu_lsu_store #(
       .RUN_DEPTH  (STORE_RUN_DEPTH),
+      .ISSUE_DEPTH(STORE_ISSUE_DEPTH),
       .MAX_BEATS  (MAX_WRITE_BEATS),
       .WRITE_SPANS(WriteSpans)
   ) u_store (

@@ -1,16 +1,17 @@
-// Load side of the data unit. Runs of up to four loads are taken into a run
-// ring, mvu_lsu_load_read turns them into AXI read bursts and
-// mvu_lsu_load_merge drains the reorder buffer into whole register groups.
-// Here we keep the load table, ask RQ_LDW for each group's dst-only write
-// permission and write a group once its permission has come back with the
-// mask bits.
+// Load side of the data unit. Runs of up to four loads enter a short issue
+// ring, where mvu_lsu_load_read turns them into AXI read bursts and we ask
+// RQ_LDW for each group's dst-only write permission, and a deep run ring,
+// which mvu_lsu_load_merge follows to drain the reorder buffer into register
+// groups. Here we keep the load table and write a group once its permission
+// has come back with the mask bits.
 `include "mvu_assert.svh"
 
 module mvu_lsu_load
   import mvu_pkg::*;
 #(
     parameter int unsigned ROB_DEPTH   = 64,
-    parameter int unsigned RUN_DEPTH   = 8,
+    parameter int unsigned RUN_DEPTH   = 32,
+    parameter int unsigned ISSUE_DEPTH = 8,
     parameter int unsigned MAX_BEATS   = 16,
     parameter int unsigned WRITE_SPANS = 2
 ) (
@@ -80,11 +81,14 @@ module mvu_lsu_load
   localparam int unsigned RobIdxW = $clog2(ROB_DEPTH);
   localparam int unsigned RunIdxW = $clog2(RUN_DEPTH);
   localparam int unsigned RunPtrW = RunIdxW + 1;
+  localparam int unsigned IssueIdxW = $clog2(ISSUE_DEPTH);
+  localparam int unsigned IssuePtrW = IssueIdxW + 1;
   localparam int unsigned BeatW = 8;
   localparam int unsigned EntryPtrW = LSU_INSN_W + 1;
   localparam int unsigned GroupW = GROUP_IDX_W;
 
   typedef logic [RunIdxW-1:0] run_idx_t;
+  typedef logic [IssueIdxW-1:0] issue_idx_t;
   typedef logic [LSU_INSN_W-1:0] entry_t;
 
   function automatic logic [BeatW-1:0] beats_of(input logic [4:0] offset,
@@ -124,16 +128,21 @@ module mvu_lsu_load
   logic [EntryPtrW-1:0] lq_head_q, lq_tail_q;
   logic [LSU_TAG_W-1:0] tag_q;
 
-  // Runs, a ring shared by the read, merge and permission steps
-  mem_txn_t run_q[RUN_DEPTH];
-  entry_t run_entry_q[RUN_DEPTH];
-  logic [LSU_TAG_W-1:0] run_tag_q[RUN_DEPTH];
-  logic [RunPtrW-1:0] run_head_q, run_perm_q, run_tail_q;
+  // Issue ring, left once a run has its bursts and its permission requests
+  mem_txn_t issue_q[ISSUE_DEPTH];
+  entry_t issue_entry_q[ISSUE_DEPTH];
+  logic [LSU_TAG_W-1:0] issue_tag_q[ISSUE_DEPTH];
+  run_idx_t issue_ring_q[ISSUE_DEPTH];
+  logic [IssuePtrW-1:0] issue_head_q, issue_perm_q, issue_tail_q, issue_ar;
+
+  // Run ring positions, the runs themselves sit in the merge RAM
+  logic [RunPtrW-1:0] run_head_q, run_tail_q;
 
   logic entry_full;
   entry_t tail_entry, open_entry, head_entry;
   logic [RunPtrW-1:0] run_count;
-  logic run_full;
+  logic run_full, issue_full, issue_free;
+  logic [LSU_TAG_W-1:0] push_tag;
 
   assign entry_full = (lq_tail_q - lq_head_q) == EntryPtrW'(LSU_INSNS);
   assign tail_entry = lq_tail_q[LSU_INSN_W-1:0];
@@ -141,6 +150,8 @@ module mvu_lsu_load
   assign head_entry = lq_head_q[LSU_INSN_W-1:0];
   assign run_count  = run_tail_q - run_head_q;
   assign run_full   = run_count == RunPtrW'(RUN_DEPTH);
+  assign issue_full = (issue_tail_q - issue_head_q) == IssuePtrW'(ISSUE_DEPTH);
+  assign issue_free = issue_head_q != issue_ar && issue_head_q != issue_perm_q;
 
   // Entries neither dead nor flushed in this cycle
   logic [LSU_INSNS-1:0] entry_live;
@@ -156,14 +167,17 @@ module mvu_lsu_load
   logic   run_push;
   entry_t push_entry;
 
-  assign run_ready_o = rst_ni && !run_full && (!run_i.first || !entry_full);
+  assign run_ready_o = rst_ni && !run_full && !issue_full && (!run_i.first || !entry_full);
   assign run_push = run_valid_i && run_ready_o;
   assign push_entry = run_i.first ? tail_entry : open_entry;
+  assign push_tag = run_i.first ? tag_q : lq_tag_q[open_entry];
 
 
   // Read bursts
   logic [BeatW-1:0] run_issued[RUN_DEPTH];
-  logic [RUN_DEPTH-1:0] run_ar_done;
+  logic [RUN_DEPTH-1:0] run_ar_done, run_reuse;
+  logic   reuse;
+  entry_t reuse_entry;
   logic rob_write, rob_pop;
   logic [RobIdxW-1:0] rob_write_index;
   entry_t rob_write_entry;
@@ -173,18 +187,25 @@ module mvu_lsu_load
   mvu_lsu_load_read #(
       .ROB_DEPTH  (ROB_DEPTH),
       .RUN_DEPTH  (RUN_DEPTH),
+      .ISSUE_DEPTH(ISSUE_DEPTH),
       .MAX_BEATS  (MAX_BEATS),
       .BEAT_W     (BeatW),
       .WRITE_SPANS(WRITE_SPANS)
   ) u_read (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .run_i            (run_q),
-      .run_entry_i      (run_entry_q),
-      .run_push_i       (run_push),
-      .run_tail_i       (run_tail_q),
+      .issue_run_i      (issue_q),
+      .issue_entry_i    (issue_entry_q),
+      .issue_ring_i     (issue_ring_q),
+      .issue_push_i     (run_push),
+      .issue_tail_i     (issue_tail_q),
+      .issue_ar_o       (issue_ar),
+      .run_push_index_i (run_tail_q[RunIdxW-1:0]),
       .run_issued_o     (run_issued),
       .run_ar_done_o    (run_ar_done),
+      .run_reuse_o      (run_reuse),
+      .reuse_o          (reuse),
+      .reuse_entry_o    (reuse_entry),
       .entry_live_i     (entry_live),
       .entry_older_i    (lq_older_q),
       .st_busy_i        (st_busy_i),
@@ -226,12 +247,14 @@ module mvu_lsu_load
   ) u_merge (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .run_i             (run_q),
-      .run_entry_i       (run_entry_q),
-      .run_tag_i         (run_tag_q),
+      .run_push_i        (run_push),
+      .run_tail_i        (run_tail_q),
+      .run_push_data_i   (run_i),
+      .run_push_entry_i  (push_entry),
+      .run_push_tag_i    (push_tag),
       .run_issued_i      (run_issued),
       .run_ar_done_i     (run_ar_done),
-      .run_tail_i        (run_tail_q),
+      .run_reuse_i       (run_reuse),
       .entry_live_i      (entry_live),
       .entry_tag_i       (lq_tag_q),
       .rob_write_i       (rob_write),
@@ -252,11 +275,11 @@ module mvu_lsu_load
   );
 
   // Permission requests, one per group in write order
-  run_idx_t perm_idx;
+  issue_idx_t perm_idx;
   /* verilator lint_off UNUSEDSIGNAL */
   mem_txn_t perm_run;
   /* verilator lint_on UNUSEDSIGNAL */
-  entry_t   perm_entry;
+  entry_t perm_entry;
   logic perm_active, perm_skip, perm_issue, perm_repeat, perm_run_done;
   logic perm_started_q;
   logic [GroupW-1:0] perm_group_q, perm_group, perm_group_last;
@@ -269,17 +292,19 @@ module mvu_lsu_load
   logic [VRF_BYTE_W-1:0] perm_last_byte;
   logic [GroupW-1:0] perm_first_group;
 
-  assign perm_idx = run_perm_q[RunIdxW-1:0];
-  assign perm_run = run_q[perm_idx];
-  assign perm_entry = run_entry_q[perm_idx];
-  assign perm_active = run_perm_q != run_tail_q;
-  assign perm_skip = perm_run.nbytes == '0 || !entry_live[perm_entry];
+  assign perm_idx = issue_perm_q[IssueIdxW-1:0];
+  assign perm_run = issue_q[perm_idx];
+  assign perm_entry = issue_entry_q[perm_idx];
+  assign perm_active = issue_perm_q != issue_tail_q;
+  // A flushed load's entry can be reused before we pass its last runs
+  assign perm_skip = perm_run.nbytes == '0 || !entry_live[perm_entry] ||
+      lq_tag_q[perm_entry] != issue_tag_q[perm_idx];
   assign perm_last_byte = perm_run.vrf_byte + VRF_BYTE_W'(perm_run.nbytes) - 1'b1;
   assign perm_first_group = GroupW'(perm_run.vrf_byte >> 5);
   assign perm_group = perm_started_q ? perm_group_q : perm_first_group;
   assign perm_group_last = GroupW'(perm_last_byte >> 5);
   assign perm_repeat = perm_last_valid_q && perm_last_group_q == perm_group &&
-      perm_last_tag_q == run_tag_q[perm_idx];
+      perm_last_tag_q == issue_tag_q[perm_idx];
   assign perm_issue = perm_active && !perm_skip && !perm_repeat && (!lw_rq_valid_q || lw_rq_ready_i);
   assign perm_run_done = perm_active && (perm_skip ||
       ((perm_issue || perm_repeat) && perm_group == perm_group_last));
@@ -400,8 +425,14 @@ module mvu_lsu_load
             RunPtrW'(run_retire && run_retire_entry == entry_t'(index));
       end
 
-      if (rob_write) begin
-        lq_received_q[rob_write_entry] <= lq_received_q[rob_write_entry] + 1'b1;
+      // A run that shares a line counts as one beat received
+      for (int index = 0; index < LSU_INSNS; index++) begin
+        if ((rob_write && rob_write_entry == entry_t'(index)) ||
+            (reuse && reuse_entry == entry_t'(index))) begin
+          lq_received_q[index] <= lq_received_q[index] +
+              BeatW'(rob_write && rob_write_entry == entry_t'(index)) +
+              BeatW'(reuse && reuse_entry == entry_t'(index));
+        end
       end
 
       if (write_go && group_write && write_needs_move) begin
@@ -415,18 +446,24 @@ module mvu_lsu_load
     end
   end
 
-  // Run ring
+  // Issue ring and run ring positions
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      run_head_q <= '0;
-      run_perm_q <= '0;
-      run_tail_q <= '0;
+      issue_head_q <= '0;
+      issue_perm_q <= '0;
+      issue_tail_q <= '0;
+      run_head_q   <= '0;
+      run_tail_q   <= '0;
     end else begin
       if (run_push) begin
-        run_tail_q <= run_tail_q + 1'b1;
+        issue_tail_q <= issue_tail_q + 1'b1;
+        run_tail_q   <= run_tail_q + 1'b1;
       end
       if (perm_run_done) begin
-        run_perm_q <= run_perm_q + 1'b1;
+        issue_perm_q <= issue_perm_q + 1'b1;
+      end
+      if (issue_free) begin
+        issue_head_q <= issue_head_q + 1'b1;
       end
       if (run_retire) begin
         run_head_q <= run_head_q + 1'b1;
@@ -436,9 +473,10 @@ module mvu_lsu_load
 
   always_ff @(posedge clk_i) begin
     if (run_push) begin
-      run_q[run_tail_q[RunIdxW-1:0]] <= run_i;
-      run_entry_q[run_tail_q[RunIdxW-1:0]] <= push_entry;
-      run_tag_q[run_tail_q[RunIdxW-1:0]] <= run_i.first ? tag_q : lq_tag_q[open_entry];
+      issue_q[issue_tail_q[IssueIdxW-1:0]] <= run_i;
+      issue_entry_q[issue_tail_q[IssueIdxW-1:0]] <= push_entry;
+      issue_tag_q[issue_tail_q[IssueIdxW-1:0]] <= push_tag;
+      issue_ring_q[issue_tail_q[IssueIdxW-1:0]] <= run_tail_q[RunIdxW-1:0];
     end
   end
 
@@ -462,7 +500,7 @@ module mvu_lsu_load
         lw_rq_valid_q <= 1'b1;
         lw_rq_q <= '0;
         lw_rq_q.slot <= lq_slot_q[perm_entry];
-        lw_rq_q.ctx <= {run_tag_q[perm_idx], (CTX_W - LSU_TAG_W)'(perm_group)};
+        lw_rq_q.ctx <= {issue_tag_q[perm_idx], (CTX_W - LSU_TAG_W)'(perm_group)};
         lw_rq_q.mask_valid <= perm_run.masked;
         lw_rq_q.mask_base <= group_first_elem(perm_group, perm_run.vreg, perm_run.eew);
         lw_rq_q.mask_last <= perm_run.masked && perm_run.last && perm_group == perm_group_last;
@@ -470,7 +508,7 @@ module mvu_lsu_load
         lw_rq_q.dst_group <= perm_group;
         perm_last_valid_q <= 1'b1;
         perm_last_group_q <= perm_group;
-        perm_last_tag_q <= run_tag_q[perm_idx];
+        perm_last_tag_q <= issue_tag_q[perm_idx];
       end else if (lw_rq_ready_i || lw_rq_flushed) begin
         // A request of a flushed slot is withdrawn, as the sequencer drops that slot
         lw_rq_valid_q <= 1'b0;
@@ -493,7 +531,9 @@ module mvu_lsu_load
         wr_q.be <= group_bytes & (lq_masked_q[group_entry] ? mask_bytes(
             lw_opnd_i.mask, lq_eew_q[group_entry]
         ) : '1);
-        wr_q.last <= 1'b1;
+        // A group is final once its top byte is written or the load closes.
+        // Segment runs come back to a field's group until then.
+        wr_q.last <= group_done || group_bytes[GROUP_BYTES-1];
         wr_entry_q <= group_entry;
       end else if (wr_ready_i) begin
         wr_valid_q <= 1'b0;
@@ -525,8 +565,8 @@ module mvu_lsu_load
     end
   end
 
-  assign idle_o = lq_valid_q == '0 && read_idle && run_count == '0 && !wr_valid_q && !cpl_pend_q &&
-      !lw_rq_valid_q;
+  assign idle_o = lq_valid_q == '0 && read_idle && run_count == '0 &&
+      issue_tail_q == issue_head_q && !wr_valid_q && !cpl_pend_q && !lw_rq_valid_q;
 
   `MVU_ASSERT_STABLE(WrStable, wr_valid_o, wr_ready_i, wr_o, clk_i, rst_ni)
   `MVU_ASSERT(LwReqStable,

@@ -1,33 +1,37 @@
 // Reorder buffer and merge of the load side. Read beats land in the buffer
-// slot their burst reserved, and we drain it in run order, one beat a cycle.
-// Each beat is rotated onto its register bytes and merged into whole groups,
-// which queue for the permission check and the register file write.
+// slot their burst reserved, and we drain it in run order, one beat a cycle,
+// reading each run from the run ring RAM. Each beat is rotated onto its
+// register bytes and merged into groups, which queue for the permission check
+// and the register file write.
 `include "mvu_assert.svh"
 
 module mvu_lsu_load_merge
   import mvu_pkg::*;
 #(
     parameter int unsigned ROB_DEPTH = 64,
-    parameter int unsigned RUN_DEPTH = 8,
+    parameter int unsigned RUN_DEPTH = 32,
     parameter int unsigned BEAT_W = 8,
     localparam int unsigned RobIdxW = $clog2(ROB_DEPTH),
-    localparam int unsigned RunPtrW = $clog2(RUN_DEPTH) + 1
+    localparam int unsigned RunIdxW = $clog2(RUN_DEPTH),
+    localparam int unsigned RunPtrW = RunIdxW + 1
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    // Run ring and load table
-    // Only some fields of a run are used here
-    /* verilator lint_off UNUSEDSIGNAL */
-    input mem_txn_t                  run_i        [RUN_DEPTH],
-    /* verilator lint_on UNUSEDSIGNAL */
-    input logic     [LSU_INSN_W-1:0] run_entry_i  [RUN_DEPTH],
-    input logic     [ LSU_TAG_W-1:0] run_tag_i    [RUN_DEPTH],
-    input logic     [    BEAT_W-1:0] run_issued_i [RUN_DEPTH],
-    input logic     [ RUN_DEPTH-1:0] run_ar_done_i,
+    // Run ring writes and load table
+    input logic                      run_push_i,
     input logic     [   RunPtrW-1:0] run_tail_i,
+    // Only some fields of a run are kept here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input mem_txn_t                  run_push_data_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic     [LSU_INSN_W-1:0] run_push_entry_i,
+    input logic     [ LSU_TAG_W-1:0] run_push_tag_i,
+    input logic     [    BEAT_W-1:0] run_issued_i    [RUN_DEPTH],
+    input logic     [ RUN_DEPTH-1:0] run_ar_done_i,
+    input logic     [ RUN_DEPTH-1:0] run_reuse_i,
     input logic     [ LSU_INSNS-1:0] entry_live_i,
-    input logic     [ LSU_TAG_W-1:0] entry_tag_i  [LSU_INSNS],
+    input logic     [ LSU_TAG_W-1:0] entry_tag_i     [LSU_INSNS],
 
     // Reorder buffer
     input  logic               rob_write_i,
@@ -51,16 +55,25 @@ module mvu_lsu_load_merge
     output logic [  LSU_TAG_W-1:0] group_tag_o
 );
 
-  localparam int unsigned RunIdxW = $clog2(RUN_DEPTH);
   localparam int unsigned GroupW = GROUP_IDX_W;
   localparam int unsigned DestW = VRF_BYTE_W + 2;
 
   typedef logic [RunIdxW-1:0] run_idx_t;
   typedef logic [LSU_INSN_W-1:0] entry_t;
 
+  // What the drain and the merge need of a run
+  typedef struct packed {
+    logic [4:0]             addr_low;
+    logic [TXN_BYTES_W-1:0] nbytes;
+    logic [VRF_BYTE_W-1:0]  vrf_byte;
+    logic                   last;
+    entry_t                 entry;
+    logic [LSU_TAG_W-1:0]   tag;
+  } ring_run_t;
+
   // Beat leaving the reorder buffer, or the end of a run without beats
   typedef struct packed {
-    run_idx_t          run;
+    ring_run_t         run;
     logic [BEAT_W-1:0] beat;
     logic              has_data;
     logic              run_end;
@@ -119,19 +132,43 @@ module mvu_lsu_load_merge
 
   // Reorder buffer state
   logic [ROB_DEPTH-1:0] rob_valid_q;
-  logic [RobIdxW-1:0] rob_head_q;
-  logic [RunPtrW-1:0] run_drain_q;
+  logic [  RobIdxW-1:0] rob_head_q;
+  logic [  RunPtrW-1:0] run_drain_q;
+
+  // Run ring. A run becomes visible to the drain one cycle after its write,
+  // because the RAM returns the old word when read and written together.
+  ring_run_t push_run, drain_run;
+  logic [RunPtrW-1:0] tail_seen_q, run_drain_next;
+
+  assign push_run = '{
+          addr_low: run_push_data_i.addr[4:0],
+          nbytes: run_push_data_i.nbytes,
+          vrf_byte: run_push_data_i.vrf_byte,
+          last: run_push_data_i.last,
+          entry: run_push_entry_i,
+          tag: run_push_tag_i
+      };
+
+  mvu_ram_1r1w #(
+      .DEPTH(RUN_DEPTH),
+      .WIDTH($bits(ring_run_t))
+  ) u_ring (
+      .clk_i    (clk_i),
+      .rd_en_i  (1'b1),
+      .rd_addr_i(run_drain_next[RunIdxW-1:0]),
+      .rd_data_o(drain_run),
+      .wr_en_i  (run_push_i),
+      .wr_addr_i(run_tail_i[RunIdxW-1:0]),
+      .wr_data_i(push_run),
+      .wr_mask_i('1)
+  );
 
   // Drain read of the reorder buffer
   run_idx_t drain_idx;
-  // Only some fields of a run are used at each step
-  /* verilator lint_off UNUSEDSIGNAL */
-  mem_txn_t drain_run;
-  /* verilator lint_on UNUSEDSIGNAL */
-  entry_t drain_entry;
+  entry_t   drain_entry;
   logic drain_active, drain_dead, drain_wait;
   logic [BEAT_W-1:0] drain_beat_q, drain_total;
-  logic beat_credit, drain_read, drain_event, drain_run_end;
+  logic beat_credit, drain_read, drain_event, drain_repeat, drain_run_end;
   logic meta_valid_q;
   beat_meta_t meta_q;
   logic [GROUP_W-1:0] rob_data;
@@ -140,13 +177,12 @@ module mvu_lsu_load_merge
   beat_item_t beat_head;
 
   assign drain_idx = run_drain_q[RunIdxW-1:0];
-  assign drain_run = run_i[drain_idx];
-  assign drain_entry = run_entry_i[drain_idx];
-  assign drain_active = run_drain_q != run_tail_i;
-  assign drain_dead = !entry_live_i[drain_entry] || entry_tag_i[drain_entry] != run_tag_i[drain_idx];
+  assign drain_entry = drain_run.entry;
+  assign drain_active = run_drain_q != tail_seen_q;
+  assign drain_dead = !entry_live_i[drain_entry] || entry_tag_i[drain_entry] != drain_run.tag;
   assign drain_wait = drain_dead && !run_ar_done_i[drain_idx];
   assign drain_total = drain_dead ? run_issued_i[drain_idx] : beats_of(
-      drain_run.addr[4:0], drain_run.nbytes
+      drain_run.addr_low, drain_run.nbytes
   );
   // The RAM holds its read data until the next read, so a beat waits for the
   // merge on the RAM output, and the next read goes out once it leaves
@@ -154,7 +190,13 @@ module mvu_lsu_load_merge
   assign drain_event = drain_active && !drain_wait && beat_credit && drain_beat_q == drain_total;
   assign drain_read = drain_active && !drain_wait && beat_credit && drain_total != '0 &&
       drain_beat_q < run_issued_i[drain_idx] && rob_valid_q[rob_head_q];
-  assign drain_run_end = drain_event || (drain_read && drain_beat_q == drain_total - 1'b1);
+  // A run that shares its predecessor's line takes the beat still on the RAM
+  // output, because nothing else reads the buffer in between
+  assign drain_repeat = drain_active && !drain_dead && beat_credit && run_ar_done_i[drain_idx] &&
+      run_reuse_i[drain_idx];
+  assign drain_run_end = drain_event || drain_repeat ||
+      (drain_read && drain_beat_q == drain_total - 1'b1);
+  assign run_drain_next = run_drain_q + RunPtrW'(drain_run_end);
 
   mvu_ram_1r1w #(
       .DEPTH(ROB_DEPTH),
@@ -174,10 +216,7 @@ module mvu_lsu_load_merge
   assign beat_head  = {meta_q, rob_data};
 
   // Realign onto register bytes
-  run_idx_t merge_idx;
-  /* verilator lint_off UNUSEDSIGNAL */
-  mem_txn_t merge_run;
-  /* verilator lint_on UNUSEDSIGNAL */
+  ring_run_t merge_run;
   entry_t merge_entry;
   logic [LSU_TAG_W-1:0] merge_tag;
   logic merge_live;
@@ -199,22 +238,21 @@ module mvu_lsu_load_merge
   logic [GROUP_W-1:0] data_rotated;
   logic [2*GROUP_BYTES-1:0] lanes_twice;
 
-  assign merge_idx   = beat_head.meta.run;
-  assign merge_run   = run_i[merge_idx];
-  assign merge_entry = run_entry_i[merge_idx];
-  assign merge_tag   = run_tag_i[merge_idx];
+  assign merge_run   = beat_head.meta.run;
+  assign merge_entry = merge_run.entry;
+  assign merge_tag   = merge_run.tag;
   assign merge_live  = entry_live_i[merge_entry] && entry_tag_i[merge_entry] == merge_tag;
 
   always_comb begin
-    rotate = merge_run.vrf_byte[4:0] - merge_run.addr[4:0];
+    rotate = merge_run.vrf_byte[4:0] - merge_run.addr_low;
     dest_next = DestW'(merge_run.vrf_byte) + (DestW'(beat_head.meta.beat) << 5) + DestW'(32) -
-        DestW'(merge_run.addr[4:0]);
+        DestW'(merge_run.addr_low);
     group_high = GroupW'(dest_next >> 5);
     group_low = group_high - 1'b1;
-    run_end_offset = (TXN_BYTES_W + 1)'(merge_run.addr[4:0]) + (TXN_BYTES_W + 1)'(merge_run.nbytes);
+    run_end_offset = (TXN_BYTES_W + 1)'(merge_run.addr_low) + (TXN_BYTES_W + 1)'(merge_run.nbytes);
     beat_remaining = (TXN_BYTES_W + 2)'(run_end_offset) -
         ((TXN_BYTES_W + 2)'(beat_head.meta.beat) << 5);
-    lane_low = (beat_head.meta.beat == '0) ? {1'b0, merge_run.addr[4:0]} : 6'd0;
+    lane_low = (beat_head.meta.beat == '0) ? {1'b0, merge_run.addr_low} : 6'd0;
     lane_high = (beat_remaining >= (TXN_BYTES_W + 2)'(GROUP_BYTES)) ? 6'(GROUP_BYTES) :
         6'(beat_remaining);
     lanes = lane_range(lane_low, lane_high);
@@ -378,10 +416,12 @@ module mvu_lsu_load_merge
       rob_valid_q <= '0;
       rob_head_q <= '0;
       run_drain_q <= '0;
+      tail_seen_q <= '0;
       drain_beat_q <= '0;
       meta_valid_q <= 1'b0;
       meta_q <= '0;
     end else begin
+      tail_seen_q <= run_tail_i;
       if (rob_write_i) begin
         rob_valid_q[rob_write_index_i] <= 1'b1;
       end
@@ -390,17 +430,17 @@ module mvu_lsu_load_merge
         rob_head_q <= rob_head_q + 1'b1;
       end
 
-      if (drain_read || drain_event) begin
+      if (drain_read || drain_event || drain_repeat) begin
         meta_valid_q <= 1'b1;
-        meta_q.run <= drain_idx;
+        meta_q.run <= drain_run;
         meta_q.beat <= drain_beat_q;
-        meta_q.has_data <= drain_read;
-        meta_q.run_end <= drain_event || drain_beat_q == drain_total - 1'b1;
+        meta_q.has_data <= drain_read || drain_repeat;
+        meta_q.run_end <= drain_run_end;
       end else if (beat_pop) begin
         meta_valid_q <= 1'b0;
       end
+      run_drain_q <= run_drain_next;
       if (drain_run_end) begin
-        run_drain_q  <= run_drain_q + 1'b1;
         drain_beat_q <= '0;
       end else if (drain_read) begin
         drain_beat_q <= drain_beat_q + 1'b1;
@@ -451,5 +491,7 @@ module mvu_lsu_load_merge
   `MVU_ASSERT(GroupPopValid, group_pop_i |-> group_valid_o, clk_i, rst_ni)
   `MVU_ASSERT_STABLE(GroupStable, group_valid_o, group_pop_i, group_head, clk_i, rst_ni)
   `MVU_ASSERT(EmitHasRoom, emit |-> group_ready, clk_i, rst_ni)
+  `MVU_ASSERT(RepeatAlone, drain_repeat |-> !drain_read && !drain_event && drain_beat_q == '0,
+              clk_i, rst_ni)
 
 endmodule

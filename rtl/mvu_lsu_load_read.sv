@@ -1,20 +1,26 @@
-// AXI read side of the load path. We walk the run ring and split each run into
-// INCR bursts of up to MAX_BEATS beats that never cross a 4 KiB boundary, one
-// burst per free read id, and reserve the burst's reorder buffer slots at
-// issue. A run waits while an older store still has to write bytes it reads.
-// Read beats are registered before they reach the reorder buffer.
+// AXI read side of the load path. We walk the issue ring and split each run
+// into INCR bursts of up to MAX_BEATS beats that never cross a 4 KiB boundary,
+// one burst per free read id, and reserve the burst's reorder buffer slots at
+// issue. A run waits while an older store still has to write bytes of the
+// lines it reads, and an ordered run waits until every earlier read has
+// returned. A one-beat run inside the line its predecessor read last reads
+// nothing and takes that beat again at the drain, so element and field runs
+// of one line share one read. Read beats are registered before they reach the
+// reorder buffer.
 `include "mvu_assert.svh"
 
 module mvu_lsu_load_read
   import mvu_pkg::*;
 #(
     parameter int unsigned ROB_DEPTH = 64,
-    parameter int unsigned RUN_DEPTH = 8,
+    parameter int unsigned RUN_DEPTH = 32,
+    parameter int unsigned ISSUE_DEPTH = 8,
     parameter int unsigned MAX_BEATS = 16,
     parameter int unsigned BEAT_W = 8,
     parameter int unsigned WRITE_SPANS = 2,
     localparam int unsigned RobIdxW = $clog2(ROB_DEPTH),
-    localparam int unsigned RunPtrW = $clog2(RUN_DEPTH) + 1
+    localparam int unsigned RunIdxW = $clog2(RUN_DEPTH),
+    localparam int unsigned IssuePtrW = $clog2(ISSUE_DEPTH) + 1
 ) (
     input logic clk_i,
     // The read data ready is gated with the reset
@@ -22,18 +28,24 @@ module mvu_lsu_load_read
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    // Run ring and load table
+    // Issue ring, run ring and load table
     // Only some fields of a run are used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  mem_txn_t                  run_i        [RUN_DEPTH],
+    input  mem_txn_t                  issue_run_i     [ISSUE_DEPTH],
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic     [LSU_INSN_W-1:0] run_entry_i  [RUN_DEPTH],
-    input  logic                      run_push_i,
-    input  logic     [   RunPtrW-1:0] run_tail_i,
-    output logic     [    BEAT_W-1:0] run_issued_o [RUN_DEPTH],
+    input  logic     [LSU_INSN_W-1:0] issue_entry_i   [ISSUE_DEPTH],
+    input  logic     [   RunIdxW-1:0] issue_ring_i    [ISSUE_DEPTH],
+    input  logic                      issue_push_i,
+    input  logic     [ IssuePtrW-1:0] issue_tail_i,
+    output logic     [ IssuePtrW-1:0] issue_ar_o,
+    input  logic     [   RunIdxW-1:0] run_push_index_i,
+    output logic     [    BEAT_W-1:0] run_issued_o    [  RUN_DEPTH],
     output logic     [ RUN_DEPTH-1:0] run_ar_done_o,
+    output logic     [ RUN_DEPTH-1:0] run_reuse_o,
+    output logic                      reuse_o,
+    output logic     [LSU_INSN_W-1:0] reuse_entry_o,
     input  logic     [ LSU_INSNS-1:0] entry_live_i,
-    input  logic     [ LSU_INSNS-1:0] entry_older_i[LSU_INSNS],
+    input  logic     [ LSU_INSNS-1:0] entry_older_i   [  LSU_INSNS],
 
     // Store side, for ordering
     input logic [  LSU_INSNS-1:0] st_busy_i,
@@ -65,10 +77,12 @@ module mvu_lsu_load_read
 
   localparam int unsigned NumIds = 1 << AXI_ID_W;
   localparam int unsigned RobCountW = RobIdxW + 1;
-  localparam int unsigned RunIdxW = $clog2(RUN_DEPTH);
+  localparam int unsigned IssueIdxW = $clog2(ISSUE_DEPTH);
   localparam int unsigned IdCountW = $clog2(MAX_BEATS);
+  localparam int unsigned LineW = PADDR_W - 5;
 
   typedef logic [RunIdxW-1:0] run_idx_t;
+  typedef logic [IssueIdxW-1:0] issue_idx_t;
   typedef logic [LSU_INSN_W-1:0] entry_t;
 
   function automatic logic [BEAT_W-1:0] beats_of(input logic [4:0] offset,
@@ -80,25 +94,25 @@ module mvu_lsu_load_read
 
   // Run progress
   logic [BEAT_W-1:0] run_issued_q[RUN_DEPTH];
-  logic [RUN_DEPTH-1:0] run_ar_done_q;
-  logic [RunPtrW-1:0] run_ar_q;
+  logic [RUN_DEPTH-1:0] run_ar_done_q, run_reuse_q;
+  logic [IssuePtrW-1:0] issue_ar_q;
 
-  // Read ids. A burst keeps the reorder buffer slot of its next beat, and its
-  // run and first beat in the run, which give its address because the run
-  // stays in the ring until every beat of it has left the reorder buffer.
+  // Read ids. A burst keeps the reorder buffer slot of its next beat, its
+  // load entry and its first line, which is the bus error address.
   logic [NumIds-1:0] id_busy_q;
   logic [RobIdxW-1:0] id_next_q[NumIds];
   logic [IdCountW-1:0] id_count_q[NumIds];
   logic [BEAT_W-1:0] id_len_q[NumIds];
-  run_idx_t id_run_q[NumIds];
-  logic [BEAT_W-1:0] id_first_q[NumIds];
+  entry_t id_entry_q[NumIds];
+  logic [LineW-1:0] id_line_q[NumIds];
 
   // Reorder buffer space
   logic [RobIdxW-1:0] rob_tail_q;
   logic [RobCountW-1:0] rob_used_q;
 
   // Burst issue
-  run_idx_t ar_idx;
+  issue_idx_t ar_idx;
+  run_idx_t ar_ring;
   // Only some fields of a run are used at each step
   /* verilator lint_off UNUSEDSIGNAL */
   mem_txn_t ar_run;
@@ -110,20 +124,34 @@ module mvu_lsu_load_read
   logic [BEAT_W-1:0] ar_left_q, ar_left, ar_len, to_boundary;
   logic id_free;
   logic [AXI_ID_W-1:0] free_id;
-  logic order_ok;
+  logic order_ok, reads_returned;
+  logic ar_reuse, line_valid_q;
+  logic [LineW-1:0] line_q;
+  logic [PADDR_W-1:0] ar_line_low, ar_line_high;
   logic ar_valid_q;
   axi_ar_t ar_q;
-  logic [PADDR_W-1:0] ar_run_high;
+  logic [LineW-1:0] ar_last_line;
 
-  assign ar_idx = run_ar_q[RunIdxW-1:0];
-  assign ar_run = run_i[ar_idx];
-  assign ar_entry = run_entry_i[ar_idx];
-  assign ar_active = run_ar_q != run_tail_i;
+  assign ar_idx = issue_ar_q[IssueIdxW-1:0];
+  assign ar_run = issue_run_i[ar_idx];
+  assign ar_entry = issue_entry_i[ar_idx];
+  assign ar_ring = issue_ring_i[ar_idx];
+  assign ar_active = issue_ar_q != issue_tail_i;
   assign ar_skip = ar_run.nbytes == '0 || !entry_live_i[ar_entry];
   assign ar_addr = ar_started_q ? ar_next_q : {ar_run.addr[PADDR_W-1:5], 5'b0};
   assign ar_left = ar_started_q ? ar_left_q : beats_of(ar_run.addr[4:0], ar_run.nbytes);
   assign to_boundary = BEAT_W'((13'h1000 - 13'(ar_addr[AXI_BOUNDARY_W-1:0])) >> 5);
-  assign ar_run_high = ar_run.addr + PADDR_W'(ar_run.nbytes) - 1'b1;
+  assign ar_last_line = LineW'((ar_run.addr + PADDR_W'(ar_run.nbytes) - 1'b1) >> 5);
+  assign ar_line_low = {ar_run.addr[PADDR_W-1:5], 5'b0};
+  assign ar_line_high = {ar_last_line, 5'h1f};
+
+  // The line read last belongs to the previous run, which is of the same load
+  // unless this run is a first one. Ordered runs always read.
+  assign ar_reuse = ar_active && !ar_skip && !ar_started_q && !ar_run.first && !ar_run.ordered &&
+      line_valid_q && ar_run.addr[PADDR_W-1:5] == line_q &&
+      beats_of(
+      ar_run.addr[4:0], ar_run.nbytes
+  ) == BEAT_W'(1);
 
   always_comb begin
     ar_len = ar_left;
@@ -149,23 +177,29 @@ module mvu_lsu_load_read
   // A load waits for older overlapping stores to get their write responses.
   // Spans of write bursts in flight are checked without their age, which is safe
   // because a younger overlapping store cannot write before this load has all
-  // its data, and by then the load issues no more reads.
+  // its data, and by then the load issues no more reads. We check whole lines,
+  // because a later run of the load may take its bytes from this read.
   always_comb begin
     order_ok = 1'b1;
     for (int index = 0; index < LSU_INSNS; index++) begin
       if (entry_older_i[ar_entry][index] && st_busy_i[index] &&
-          ar_run.addr <= st_high_i[index] && st_low_i[index] <= ar_run_high) begin
+          ar_line_low <= st_high_i[index] && st_low_i[index] <= ar_line_high) begin
         order_ok = 1'b0;
       end
     end
     for (int index = 0; index < WRITE_SPANS; index++) begin
-      if (span_valid_i[index] && ar_run.addr <= span_high_i[index] && span_low_i[index] <= ar_run_high) begin
+      if (span_valid_i[index] && ar_line_low <= span_high_i[index] &&
+          span_low_i[index] <= ar_line_high) begin
         order_ok = 1'b0;
       end
     end
   end
 
-  assign ar_issue = ar_active && !ar_skip && id_free && order_ok &&
+  // An ordered run goes out alone, once the beats of every older burst are in
+  assign reads_returned = id_busy_q == '0;
+
+  assign ar_issue = ar_active && !ar_skip && !ar_reuse && id_free && order_ok &&
+      (!ar_run.ordered || reads_returned) &&
       RobCountW'(ROB_DEPTH) - rob_used_q >= RobCountW'(ar_len) &&
       (!ar_valid_q || axi_ar_ready_i);
 
@@ -199,25 +233,36 @@ module mvu_lsu_load_read
   // Run progress
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      run_ar_q <= '0;
+      issue_ar_q <= '0;
       run_ar_done_q <= '0;
+      run_reuse_q <= '0;
+      line_valid_q <= 1'b0;
+      line_q <= '0;
     end else begin
-      if (run_push_i) begin
-        run_ar_done_q[run_tail_i[RunIdxW-1:0]] <= 1'b0;
+      if (issue_push_i) begin
+        run_ar_done_q[run_push_index_i] <= 1'b0;
+        run_reuse_q[run_push_index_i]   <= 1'b0;
       end
-      if (ar_active && (ar_skip || (ar_issue && ar_len == ar_left))) begin
-        run_ar_done_q[ar_idx] <= 1'b1;
-        run_ar_q <= run_ar_q + 1'b1;
+      if (ar_active && (ar_skip || ar_reuse || (ar_issue && ar_len == ar_left))) begin
+        run_ar_done_q[ar_ring] <= 1'b1;
+        run_reuse_q[ar_ring] <= ar_reuse;
+        issue_ar_q <= issue_ar_q + 1'b1;
+      end
+      if (ar_issue) begin
+        line_valid_q <= 1'b1;
+        line_q <= ar_addr[PADDR_W-1:5] + LineW'(ar_len - 1'b1);
+      end else if (ar_active && ar_skip) begin
+        line_valid_q <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (run_push_i) begin
-      run_issued_q[run_tail_i[RunIdxW-1:0]] <= '0;
+    if (issue_push_i) begin
+      run_issued_q[run_push_index_i] <= '0;
     end
     if (ar_issue) begin
-      run_issued_q[ar_idx] <= run_issued_q[ar_idx] + ar_len;
+      run_issued_q[ar_ring] <= run_issued_q[ar_ring] + ar_len;
     end
   end
 
@@ -269,8 +314,8 @@ module mvu_lsu_load_read
       id_next_q[free_id]  <= rob_tail_q;
       id_count_q[free_id] <= '0;
       id_len_q[free_id]   <= ar_len;
-      id_run_q[free_id]   <= ar_idx;
-      id_first_q[free_id] <= run_issued_q[ar_idx];
+      id_entry_q[free_id] <= ar_entry;
+      id_line_q[free_id]  <= ar_addr[PADDR_W-1:5];
     end
     if (r_beat) begin
       id_next_q[beat_id_q]  <= id_next_q[beat_id_q] + 1'b1;
@@ -280,19 +325,20 @@ module mvu_lsu_load_read
 
   assign run_issued_o = run_issued_q;
   assign run_ar_done_o = run_ar_done_q;
+  assign run_reuse_o = run_reuse_q;
+  assign reuse_o = ar_reuse;
+  assign reuse_entry_o = ar_entry;
   assign rob_write_o = r_beat;
   assign rob_write_index_o = id_next_q[beat_id_q];
-  assign rob_write_entry_o = run_entry_i[id_run_q[beat_id_q]];
+  assign rob_write_entry_o = id_entry_q[beat_id_q];
   assign rob_write_data_o = beat_data_q;
   assign axi_ar_valid_o = ar_valid_q;
   assign axi_ar_o = ar_q;
 
   // Bus errors on read data
-  logic [PADDR_W-6:0] err_run_line;
-
-  assign err_run_line = run_i[id_run_q[axi_r_i.id]].addr[PADDR_W-1:5];
   assign err_valid_o = r_take && axi_r_i.resp[1];
-  assign err_addr_o = {err_run_line + (PADDR_W - 5)'(id_first_q[axi_r_i.id]), 5'b0};
+  assign err_addr_o = {id_line_q[axi_r_i.id], 5'b0};
+  assign issue_ar_o = issue_ar_q;
 
   assign idle_o = id_busy_q == '0 && !ar_valid_q;
 
@@ -304,7 +350,8 @@ module mvu_lsu_load_read
       clk_i, rst_ni)
   `MVU_ASSERT(RobNoOverflow, rob_used_q <= RobCountW'(ROB_DEPTH), clk_i, rst_ni)
   `MVU_ASSERT(RobPopHasBeat, rob_pop_i |-> rob_used_q != '0, clk_i, rst_ni)
-  `MVU_ASSERT(PushNotUnderIssue, run_push_i |-> !ar_active || run_tail_i[RunIdxW-1:0] != ar_idx,
-              clk_i, rst_ni)
+  `MVU_ASSERT(PushNotUnderIssue,
+              issue_push_i |-> !ar_active || issue_tail_i[IssueIdxW-1:0] != ar_idx, clk_i, rst_ni)
+  `MVU_ASSERT(OrderedAlone, ar_issue && ar_run.ordered |-> id_busy_q == '0, clk_i, rst_ni)
 
 endmodule

@@ -1,16 +1,17 @@
-// Store side of the data unit. Each run of up to four stores reads its source
-// groups over RQ_STD, and write bursts on id 0 are decided in program order
-// once no older overlapping load still waits for data. Only beats of decided
-// bursts are assembled, shifting a two-group window onto the memory lanes, so
-// a flushed store never leaves data behind in the write queue. A store
-// completes and leaves its entry once its last beat is on the bus, and its
-// byte range stays on view for the loads until its last write response.
+// Store side of the data unit. Each run of up to four stores waits in a short
+// issue ring until it has asked RQ_STD for its source groups and its write
+// bursts on id 0 are decided, in program order once no older overlapping load
+// still waits for data. mvu_lsu_store_beat builds the beats of decided bursts
+// only, so a flushed store never leaves data behind in the write queue. A
+// store completes and leaves its entry once its last beat is on the bus, and
+// its byte range stays on view for the loads until its last write response.
 `include "mvu_assert.svh"
 
 module mvu_lsu_store
   import mvu_pkg::*;
 #(
-    parameter int unsigned RUN_DEPTH   = 8,
+    parameter int unsigned RUN_DEPTH   = 16,
+    parameter int unsigned ISSUE_DEPTH = 4,
     parameter int unsigned MAX_BEATS   = 16,
     parameter int unsigned WRITE_SPANS = 2
 ) (
@@ -79,46 +80,22 @@ module mvu_lsu_store
 
   localparam int unsigned RunIdxW = $clog2(RUN_DEPTH);
   localparam int unsigned RunPtrW = RunIdxW + 1;
+  localparam int unsigned IssueIdxW = $clog2(ISSUE_DEPTH);
+  localparam int unsigned IssuePtrW = IssueIdxW + 1;
   localparam int unsigned BeatW = 8;
   localparam int unsigned EntryPtrW = LSU_INSN_W + 1;
   localparam int unsigned GroupW = GROUP_IDX_W;
-  localparam int unsigned DestW = VRF_BYTE_W + 2;
   localparam int unsigned WriteCountW = $clog2(AXI_MAX_WRITES + 1);
-  localparam int unsigned CreditW = 10;
-  localparam int unsigned WriteQueueDepth = 2;
-  localparam int unsigned WriteQueueCountW = $clog2(WriteQueueDepth + 1);
   localparam int unsigned BurstIdxW = $clog2(AXI_MAX_WRITES);
 
-  typedef logic [RunIdxW-1:0] run_idx_t;
+  typedef logic [IssueIdxW-1:0] issue_idx_t;
   typedef logic [LSU_INSN_W-1:0] entry_t;
-
-  typedef struct packed {
-    entry_t entry;
-    axi_w_t beat;
-  } w_item_t;
 
   function automatic logic [BeatW-1:0] beats_of(input logic [4:0] offset,
                                                 input logic [TXN_BYTES_W-1:0] nbytes);
     logic [TXN_BYTES_W+1:0] span;
     span = (TXN_BYTES_W + 2)'(offset) + (TXN_BYTES_W + 2)'(nbytes) + 'd31;
     return (nbytes == '0) ? '0 : BeatW'(span >> 5);
-  endfunction
-
-  function automatic logic [GROUP_BYTES-1:0] lane_range(input logic [5:0] low,
-                                                        input logic [5:0] high);
-    logic [GROUP_BYTES:0] below_high, below_low;
-    below_high = ((GROUP_BYTES + 1)'(1) << high) - 1'b1;
-    below_low  = ((GROUP_BYTES + 1)'(1) << low) - 1'b1;
-    return GROUP_BYTES'(below_high & ~below_low);
-  endfunction
-
-  function automatic logic [GROUP_BYTES-1:0] mask_bytes(input logic [MASK_STEP_W-1:0] mask,
-                                                        input vsew_e eew);
-    logic [GROUP_BYTES-1:0] bytes;
-    for (int index = 0; index < GROUP_BYTES; index++) begin
-      bytes[index] = mask[index>>eew];
-    end
-    return bytes;
   endfunction
 
   function automatic logic [ELEM_IDX_W-1:0] group_first_elem(
@@ -140,44 +117,46 @@ module mvu_lsu_store
   logic [LSU_TAG_W-1:0] sq_tag_q[LSU_INSNS];
   logic [LSU_INSNS-1:0] sq_older_q[LSU_INSNS];
   logic [PADDR_W-1:0] sq_low_q[LSU_INSNS], sq_high_q[LSU_INSNS];
-  logic [WriteQueueCountW-1:0] sq_queued_q[LSU_INSNS];
   logic [RunPtrW-1:0] sq_runs_q[LSU_INSNS];
   logic [EntryPtrW-1:0] sq_head_q, sq_tail_q;
   logic [LSU_TAG_W-1:0] tag_q;
 
-  // Runs
-  mem_txn_t run_q[RUN_DEPTH];
-  entry_t run_entry_q[RUN_DEPTH];
-  logic [LSU_TAG_W-1:0] run_tag_q[RUN_DEPTH];
-  logic [RunPtrW-1:0] run_head_q, run_read_q, run_aw_q, run_tail_q;
+  // Issue ring, left once a run has its reads and its bursts
+  mem_txn_t issue_q[ISSUE_DEPTH];
+  entry_t issue_entry_q[ISSUE_DEPTH];
+  logic [LSU_TAG_W-1:0] issue_tag_q[ISSUE_DEPTH];
+  logic [IssuePtrW-1:0] issue_head_q, run_read_q, run_aw_q, issue_tail_q;
 
   logic entry_full;
   entry_t tail_entry, open_entry, head_entry;
   logic [RunPtrW-1:0] run_count;
-  logic run_full;
+  logic run_full, issue_full, issue_free;
+  logic [LSU_TAG_W-1:0] push_tag;
 
   assign entry_full = (sq_tail_q - sq_head_q) == EntryPtrW'(LSU_INSNS);
   assign tail_entry = sq_tail_q[LSU_INSN_W-1:0];
   assign open_entry = tail_entry - 1'b1;
   assign head_entry = sq_head_q[LSU_INSN_W-1:0];
-  assign run_count  = run_tail_q - run_head_q;
   assign run_full   = run_count == RunPtrW'(RUN_DEPTH);
+  assign issue_full = (issue_tail_q - issue_head_q) == IssuePtrW'(ISSUE_DEPTH);
+  assign issue_free = issue_head_q != run_read_q && issue_head_q != run_aw_q;
 
   // Intake
   logic   run_push;
   entry_t push_entry;
 
-  assign run_ready_o = rst_ni && !run_full && (!run_i.first || !entry_full);
+  assign run_ready_o = rst_ni && !run_full && !issue_full && (!run_i.first || !entry_full);
   assign run_push = run_valid_i && run_ready_o;
   assign push_entry = run_i.first ? tail_entry : open_entry;
+  assign push_tag = run_i.first ? tag_q : sq_tag_q[open_entry];
 
   // Source group reads, one per group of every run
-  run_idx_t read_idx;
+  issue_idx_t read_idx;
   // Only some fields of a run are used at each step
   /* verilator lint_off UNUSEDSIGNAL */
   mem_txn_t read_run;
   /* verilator lint_on UNUSEDSIGNAL */
-  entry_t   read_entry;
+  entry_t read_entry;
   logic read_active, read_skip, read_issue, read_run_done;
   logic read_started_q;
   logic [GroupW-1:0] read_group_q, read_group, read_group_last;
@@ -187,10 +166,10 @@ module mvu_lsu_store
   op_req_t sd_rq_q;
   logic sd_rq_flushed;
 
-  assign read_idx = run_read_q[RunIdxW-1:0];
-  assign read_run = run_q[read_idx];
-  assign read_entry = run_entry_q[read_idx];
-  assign read_active = run_read_q != run_tail_q;
+  assign read_idx = run_read_q[IssueIdxW-1:0];
+  assign read_run = issue_q[read_idx];
+  assign read_entry = issue_entry_q[read_idx];
+  assign read_active = run_read_q != issue_tail_q;
   assign read_skip = read_run.nbytes == '0 || !entry_live(
       sq_valid_q[read_entry], sq_dead_q[read_entry], sq_slot_q[read_entry], flush_i
   );
@@ -202,12 +181,12 @@ module mvu_lsu_store
   assign read_run_done = read_active && (read_skip || (read_issue && read_group == read_group_last));
 
   // Burst decisions
-  run_idx_t aw_idx;
+  issue_idx_t aw_idx;
   /* verilator lint_off UNUSEDSIGNAL */
   mem_txn_t aw_run;
   /* verilator lint_on UNUSEDSIGNAL */
-  entry_t   aw_entry;
-  logic aw_active, aw_skip, aw_ready, aw_issue, aw_run_done;
+  entry_t aw_entry;
+  logic aw_active, aw_skip, aw_room, aw_ready, aw_issue, aw_run_done;
   logic aw_started_q;
   logic [PADDR_W-1:0] aw_next_q, aw_addr, aw_run_high;
   logic [BeatW-1:0] aw_left_q, aw_left, aw_len, to_boundary;
@@ -215,14 +194,13 @@ module mvu_lsu_store
   logic [WriteCountW-1:0] writes_out_q;
   logic aw_valid_q;
   axi_aw_t aw_q;
-  logic [CreditW-1:0] decided_beats_q;
-  logic [CreditW-1:0] sent_credit_q;
   logic aw_needs_move;
+  logic b_take;
 
-  assign aw_idx = run_aw_q[RunIdxW-1:0];
-  assign aw_run = run_q[aw_idx];
-  assign aw_entry = run_entry_q[aw_idx];
-  assign aw_active = run_aw_q != run_tail_q;
+  assign aw_idx = run_aw_q[IssueIdxW-1:0];
+  assign aw_run = issue_q[aw_idx];
+  assign aw_entry = issue_entry_q[aw_idx];
+  assign aw_active = run_aw_q != issue_tail_q;
   assign aw_skip = aw_run.nbytes == '0 || !entry_live(
       sq_valid_q[aw_entry], sq_dead_q[aw_entry], sq_slot_q[aw_entry], flush_i
   );
@@ -252,133 +230,67 @@ module mvu_lsu_store
     end
   end
 
+  // A response taken in this cycle frees its place for the next burst at
+  // once, but only for bursts that need no first move, to keep the response
+  // channel off the move request
   assign aw_needs_move = !sq_moved_q[aw_entry];
-  assign aw_ready = aw_active && !aw_skip && order_ok &&
-      writes_out_q < WriteCountW'(AXI_MAX_WRITES) && (!aw_valid_q || axi_aw_ready_i);
+  assign aw_room = writes_out_q < WriteCountW'(AXI_MAX_WRITES) || (b_take && !aw_needs_move);
+  assign aw_ready = aw_active && !aw_skip && order_ok && aw_room && (!aw_valid_q || axi_aw_ready_i);
   assign move_req_o = aw_ready && aw_needs_move;
   assign move_slot_o = sq_slot_q[aw_entry];
   assign aw_issue = aw_ready && (!aw_needs_move || move_grant_i);
   assign aw_run_done = aw_active && (aw_skip || (aw_issue && aw_len == aw_left));
 
-  // Beat assembly over a two-group window
-  run_idx_t beat_idx;
-  /* verilator lint_off UNUSEDSIGNAL */
-  mem_txn_t beat_run;
-  /* verilator lint_on UNUSEDSIGNAL */
-  entry_t   beat_entry;
-  logic beat_active, beat_skip, beat_drop;
-  logic [BeatW-1:0] beat_q;
-  logic [BeatW-1:0] burst_beat_q;
-  logic window_valid_q;
-  logic [GroupW-1:0] window_group_q;
-  logic [GROUP_W-1:0] window_data_q, window_prev_data_q;
-  logic [GROUP_BYTES-1:0] window_bytes_q, window_prev_bytes_q;
-
-  logic [4:0] rotate;
-  logic [DestW-1:0] dest_next;
-  logic [GroupW-1:0] group_low, group_high, group_needed;
-  logic [  TXN_BYTES_W:0] run_end_offset;
-  logic [TXN_BYTES_W+1:0] beat_remaining;
-  logic [5:0] lane_low, lane_high;
-  logic [GROUP_BYTES-1:0] lanes, high_lanes;
-  logic need_high, have_group, opnd_stale, take_group, beat_emit, beat_last;
-  logic burst_last;
-  logic [AXI_BOUNDARY_W-1:5] beat_line;
-  logic [GROUP_W-1:0] low_data, high_data;
-  logic [GROUP_BYTES-1:0] low_bytes, high_bytes, new_bytes;
-  logic [GroupW-1:0] new_group;
-  axi_w_t w_new;
-  logic w_queue_ready;
-
-  assign beat_idx = run_head_q[RunIdxW-1:0];
-  assign beat_run = run_q[beat_idx];
-  assign beat_entry = run_entry_q[beat_idx];
-  assign beat_active = run_head_q != run_tail_q;
-  assign beat_skip = beat_run.nbytes == '0 || !entry_live(
-      sq_valid_q[beat_entry], sq_dead_q[beat_entry], sq_slot_q[beat_entry], flush_i
-  ) || sq_tag_q[beat_entry] != run_tag_q[beat_idx];
-  assign beat_drop = beat_active && beat_skip && run_head_q != run_read_q && run_head_q != run_aw_q;
+  // Beat assembly
+  logic [LSU_INSNS-1:0] live_entries, beats_sent;
+  logic   run_done;
+  entry_t run_done_entry;
+  logic   beat_idle;
 
   always_comb begin
-    rotate = beat_run.vrf_byte[4:0] - beat_run.addr[4:0];
-    dest_next = DestW'(beat_run.vrf_byte) + (DestW'(beat_q) << 5) + DestW'(32) -
-        DestW'(beat_run.addr[4:0]);
-    group_high = GroupW'(dest_next >> 5);
-    group_low = group_high - 1'b1;
-    run_end_offset = (TXN_BYTES_W + 1)'(beat_run.addr[4:0]) + (TXN_BYTES_W + 1)'(beat_run.nbytes);
-    beat_remaining = (TXN_BYTES_W + 2)'(run_end_offset) - ((TXN_BYTES_W + 2)'(beat_q) << 5);
-    lane_low = (beat_q == '0) ? {1'b0, beat_run.addr[4:0]} : 6'd0;
-    lane_high = (beat_remaining >= (TXN_BYTES_W + 2)'(GROUP_BYTES)) ? 6'(GROUP_BYTES) :
-        6'(beat_remaining);
-    lanes = lane_range(lane_low, lane_high);
-    // Lanes fed by the upper group of the window
-    high_lanes = (rotate == '0) ? '0 : ~((GROUP_BYTES'(1) << (6'd32 - 6'(rotate))) - 1'b1);
-    need_high = |(lanes & high_lanes);
-    group_needed = need_high ? group_high : group_low;
-    beat_line = beat_run.addr[AXI_BOUNDARY_W-1:5] + (AXI_BOUNDARY_W - 5)'(beat_q);
-    beat_last = beat_q == beats_of(beat_run.addr[4:0], beat_run.nbytes) - 1'b1;
-    burst_last = beat_last || beat_line == '1 || burst_beat_q == BeatW'(MAX_BEATS - 1);
-  end
-
-  assign new_group = sd_opnd_i.ctx[GroupW-1:0];
-  assign new_bytes = beat_run.masked ? mask_bytes(sd_opnd_i.mask, beat_run.eew) : '1;
-  assign have_group = window_valid_q && window_group_q == group_needed;
-  assign opnd_stale = beat_active && !beat_skip && !have_group && sd_opnd_valid_i &&
-      sd_opnd_i.ctx[CTX_W-1-:LSU_TAG_W] != run_tag_q[beat_idx];
-  assign take_group = beat_active && !beat_skip && !have_group && sd_opnd_valid_i && !opnd_stale;
-  assign beat_emit = beat_active && !beat_skip && decided_beats_q != '0 && w_queue_ready &&
-      (have_group || (take_group && new_group == group_needed));
-
-  always_comb begin
-    if (take_group) begin
-      high_data  = sd_opnd_i.a;
-      high_bytes = new_bytes;
-      low_data   = need_high ? window_data_q : sd_opnd_i.a;
-      low_bytes  = need_high ? window_bytes_q : new_bytes;
-    end else begin
-      high_data  = window_data_q;
-      high_bytes = window_bytes_q;
-      low_data   = need_high ? window_prev_data_q : window_data_q;
-      low_bytes  = need_high ? window_prev_bytes_q : window_bytes_q;
+    for (int index = 0; index < LSU_INSNS; index++) begin
+      live_entries[index] =
+          entry_live(sq_valid_q[index], sq_dead_q[index], sq_slot_q[index], flush_i);
     end
-    w_new.data = GROUP_W'({high_data, low_data} >> (8 * int'(rotate)));
-    w_new.strb = GROUP_BYTES'({high_bytes, low_bytes} >> rotate) & lanes;
-    w_new.last = burst_last;
   end
 
-  assign sd_opnd_ready_o = rst_ni && (opnd_stale || take_group);
-
-  // Write data queue, released by the address handshakes
-  logic w_queue_valid;
-  logic [WriteQueueCountW-1:0] w_queue_count;
-  w_item_t w_queue_head;
-  logic w_send;
-
-  mvu_fifo #(
-      .DEPTH (WriteQueueDepth),
-      .data_t(w_item_t)
-  ) u_w_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
-      .push_valid_i(beat_emit),
-      .push_ready_o(w_queue_ready),
-      .push_data_i ({beat_entry, w_new}),
-      .pop_valid_o (w_queue_valid),
-      .pop_ready_i (w_send),
-      .pop_data_o  (w_queue_head),
-      .count_o     (w_queue_count)
+  mvu_lsu_store_beat #(
+      .RUN_DEPTH  (RUN_DEPTH),
+      .ISSUE_DEPTH(ISSUE_DEPTH),
+      .MAX_BEATS  (MAX_BEATS)
+  ) u_beat (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .run_push_i      (run_push),
+      .run_i           (run_i),
+      .push_entry_i    (push_entry),
+      .push_tag_i      (push_tag),
+      .run_count_o     (run_count),
+      .issue_free_i    (issue_free),
+      .aw_decided_i    (run_aw_q - issue_head_q),
+      .aw_partial_i    (aw_active && aw_started_q),
+      .aw_issue_i      (aw_issue),
+      .aw_len_i        (aw_len),
+      .aw_sent_i       (axi_aw_valid_o && axi_aw_ready_i),
+      .aw_sent_len_i   (axi_aw_o.len),
+      .entry_live_i    (live_entries),
+      .entry_tag_i     (sq_tag_q),
+      .run_done_o      (run_done),
+      .run_done_entry_o(run_done_entry),
+      .beats_sent_o    (beats_sent),
+      .sd_opnd_valid_i (sd_opnd_valid_i),
+      .sd_opnd_ready_o (sd_opnd_ready_o),
+      .sd_opnd_i       (sd_opnd_i),
+      .axi_w_valid_o   (axi_w_valid_o),
+      .axi_w_ready_i   (axi_w_ready_i),
+      .axi_w_o         (axi_w_o),
+      .idle_o          (beat_idle)
   );
-
-  assign axi_w_valid_o = w_queue_valid && sent_credit_q != '0;
-  assign axi_w_o = w_queue_head.beat;
-  assign w_send = axi_w_valid_o && axi_w_ready_i;
 
   // Bursts waiting for their response, a ring in issue order
   logic head_done, head_beats_sent, entry_free_live, entry_free_dead;
   logic [AXI_MAX_WRITES-1:0] wb_valid_q;
   logic [BurstIdxW:0] wb_head_q, wb_tail_q;
-  logic b_take;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -510,8 +422,7 @@ module mvu_lsu_store
 
   // Completion once every beat is on the bus, oldest first
 
-  assign head_beats_sent = sq_queued_q[head_entry] == '0 || (sq_queued_q[head_entry] == 1 &&
-      w_send && w_queue_head.entry == head_entry);
+  assign head_beats_sent = beats_sent[head_entry];
   assign head_done = entry_live(
       sq_valid_q[head_entry], sq_dead_q[head_entry], sq_slot_q[head_entry], flush_i
   ) && sq_issued_q[head_entry] && sq_runs_q[head_entry] == '0 && head_beats_sent;
@@ -535,14 +446,13 @@ module mvu_lsu_store
       sq_pending_q <= '0;
       tag_q <= '0;
       for (int index = 0; index < LSU_INSNS; index++) begin
-        sq_mark_q[index] <= '0;
-        sq_slot_q[index] <= '0;
-        sq_tag_q[index] <= '0;
+        sq_mark_q[index]  <= '0;
+        sq_slot_q[index]  <= '0;
+        sq_tag_q[index]   <= '0;
         sq_older_q[index] <= '0;
-        sq_low_q[index] <= '0;
-        sq_high_q[index] <= '0;
-        sq_queued_q[index] <= '0;
-        sq_runs_q[index] <= '0;
+        sq_low_q[index]   <= '0;
+        sq_high_q[index]  <= '0;
+        sq_runs_q[index]  <= '0;
       end
     end else begin
       sq_pending_q <= sq_pending_q & ~sq_acked;
@@ -553,11 +463,7 @@ module mvu_lsu_store
         end
         sq_runs_q[index] <= sq_runs_q[index] +
             RunPtrW'(run_push && push_entry == entry_t'(index)) -
-            RunPtrW'((beat_drop || (beat_emit && beat_last)) &&
-                     beat_entry == entry_t'(index));
-        sq_queued_q[index] <= sq_queued_q[index] +
-            WriteQueueCountW'(beat_emit && beat_entry == entry_t'(index)) -
-            WriteQueueCountW'(w_send && w_queue_head.entry == entry_t'(index));
+            RunPtrW'(run_done && run_done_entry == entry_t'(index));
       end
 
       if (run_push) begin
@@ -605,24 +511,25 @@ module mvu_lsu_store
     end
   end
 
-  // Run ring. Entries and tags sit in reset flops rather than a memory,
-  // because Yosys merges a memory read that feeds the reset sd_rq_q straight
-  // into a read port and then leaves the tag bits of sd_rq_o undriven.
+  // Issue ring and run ring positions. Issue entries and tags sit in reset
+  // flops rather than a memory, because Yosys merges a memory read that feeds
+  // the reset sd_rq_q straight into a read port and then leaves the tag bits
+  // of sd_rq_o undriven.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      run_head_q <= '0;
+      issue_head_q <= '0;
       run_read_q <= '0;
-      run_aw_q   <= '0;
-      run_tail_q <= '0;
-      for (int index = 0; index < RUN_DEPTH; index++) begin
-        run_entry_q[index] <= '0;
-        run_tag_q[index]   <= '0;
+      run_aw_q <= '0;
+      issue_tail_q <= '0;
+      for (int index = 0; index < ISSUE_DEPTH; index++) begin
+        issue_entry_q[index] <= '0;
+        issue_tag_q[index]   <= '0;
       end
     end else begin
       if (run_push) begin
-        run_tail_q <= run_tail_q + 1'b1;
-        run_entry_q[run_tail_q[RunIdxW-1:0]] <= push_entry;
-        run_tag_q[run_tail_q[RunIdxW-1:0]] <= run_i.first ? tag_q : sq_tag_q[open_entry];
+        issue_tail_q <= issue_tail_q + 1'b1;
+        issue_entry_q[issue_tail_q[IssueIdxW-1:0]] <= push_entry;
+        issue_tag_q[issue_tail_q[IssueIdxW-1:0]] <= push_tag;
       end
       if (read_run_done) begin
         run_read_q <= run_read_q + 1'b1;
@@ -630,15 +537,15 @@ module mvu_lsu_store
       if (aw_run_done) begin
         run_aw_q <= run_aw_q + 1'b1;
       end
-      if ((beat_drop || (beat_emit && beat_last))) begin
-        run_head_q <= run_head_q + 1'b1;
+      if (issue_free) begin
+        issue_head_q <= issue_head_q + 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (run_push) begin
-      run_q[run_tail_q[RunIdxW-1:0]] <= run_i;
+      issue_q[issue_tail_q[IssueIdxW-1:0]] <= run_i;
     end
   end
 
@@ -655,21 +562,13 @@ module mvu_lsu_store
       aw_valid_q <= 1'b0;
       aw_q <= '0;
       writes_out_q <= '0;
-      decided_beats_q <= '0;
-      sent_credit_q <= '0;
-      beat_q <= '0;
-      burst_beat_q <= '0;
-      window_valid_q <= 1'b0;
-      window_group_q <= '0;
-      window_bytes_q <= '0;
-      window_prev_bytes_q <= '0;
     end else begin
       // A request of a flushed slot is withdrawn, as the sequencer drops that slot
       if (read_issue) begin
         sd_rq_valid_q <= 1'b1;
         sd_rq_q <= '0;
         sd_rq_q.slot <= sq_slot_q[read_entry];
-        sd_rq_q.ctx <= {run_tag_q[read_idx], (CTX_W - LSU_TAG_W)'(read_group)};
+        sd_rq_q.ctx <= {issue_tag_q[read_idx], (CTX_W - LSU_TAG_W)'(read_group)};
         sd_rq_q.a.valid <= 1'b1;
         sd_rq_q.a.read <= 1'b1;
         sd_rq_q.a.group <= read_group;
@@ -708,33 +607,6 @@ module mvu_lsu_store
         end
       end
       writes_out_q <= writes_out_q + WriteCountW'(aw_issue) - WriteCountW'(b_take);
-      decided_beats_q <= decided_beats_q + (aw_issue ? CreditW'(aw_len) : '0) - CreditW'(beat_emit);
-      sent_credit_q <= sent_credit_q + ((axi_aw_valid_o && axi_aw_ready_i) ?
-          CreditW'(axi_aw_o.len) + 1'b1 : '0) - CreditW'(w_send);
-
-      if ((beat_drop || (beat_emit && beat_last))) begin
-        beat_q <= '0;
-        burst_beat_q <= '0;
-        window_valid_q <= 1'b0;
-      end else begin
-        if (beat_emit) begin
-          beat_q <= beat_q + 1'b1;
-          burst_beat_q <= burst_last ? '0 : burst_beat_q + 1'b1;
-        end
-        if (take_group) begin
-          window_valid_q <= 1'b1;
-          window_group_q <= new_group;
-          window_bytes_q <= new_bytes;
-          window_prev_bytes_q <= window_bytes_q;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (take_group) begin
-      window_data_q <= sd_opnd_i.a;
-      window_prev_data_q <= window_data_q;
     end
   end
 
@@ -754,8 +626,8 @@ module mvu_lsu_store
     end
   end
 
-  assign idle_o = sq_valid_q == '0 && writes_out_q == '0 && !aw_valid_q && !w_queue_valid &&
-      run_count == '0 && !sd_rq_valid_q;
+  assign idle_o = sq_valid_q == '0 && writes_out_q == '0 && !aw_valid_q && beat_idle &&
+      issue_tail_q == issue_head_q && !sd_rq_valid_q;
 
   logic [LSU_INSNS-1:0] flushed_entries;
 
@@ -766,14 +638,14 @@ module mvu_lsu_store
   end
 
   `MVU_ASSERT_STABLE(AwStable, axi_aw_valid_o, axi_aw_ready_i, axi_aw_o, clk_i, rst_ni)
-  `MVU_ASSERT_STABLE(WStable, axi_w_valid_o, axi_w_ready_i, axi_w_o, clk_i, rst_ni)
   `MVU_ASSERT(SdReqStable,
               sd_rq_valid_o && !sd_rq_ready_i && !sd_rq_flushed |=> sd_rq_valid_o && $stable
               (sd_rq_o), clk_i, rst_ni)
   `MVU_ASSERT(BurstsTracked, $countones(wb_valid_q) == int'(writes_out_q), clk_i, rst_ni)
-  `MVU_ASSERT(WriteQueueCount, w_queue_count <= ($clog2(WriteQueueDepth + 1))'(WriteQueueDepth),
-              clk_i, rst_ni)
-  `MVU_ASSERT(BurstRoom, aw_issue |-> !wb_valid_q[wb_tail_q[BurstIdxW-1:0]], clk_i, rst_ni)
+  `MVU_ASSERT(
+      BurstRoom,
+      aw_issue |-> !wb_valid_q[wb_tail_q[BurstIdxW-1:0]] || (b_take && wb_head_q[BurstIdxW-1:0] == wb_tail_q[BurstIdxW-1:0]),
+      clk_i, rst_ni)
   `MVU_ASSERT(ResponseExpected, axi_b_valid_i |-> wb_valid_q[wb_head_q[BurstIdxW-1:0]], clk_i,
               rst_ni)
   `MVU_ASSERT(SingleWriteId, axi_b_valid_i |-> axi_b_i.id == '0, clk_i, rst_ni)
@@ -786,12 +658,7 @@ module mvu_lsu_store
   `MVU_ASSERT(OpenRunHasEntry,
               run_push && !run_i.first |-> sq_valid_q[open_entry] && !sq_closed_q[open_entry],
               clk_i, rst_ni)
-  `MVU_ASSERT(
-      GroupsInOrder,
-      take_group |-> new_group == (window_valid_q ? window_group_q + 1'b1 : beat_run.vrf_byte[VRF_BYTE_W-1:5]),
-      clk_i, rst_ni)
   `MVU_ASSERT(FlushedNeverMoved, (sq_valid_q & sq_moved_q & flushed_entries) == '0, clk_i, rst_ni)
   `MVU_ASSERT(NoMoveInKill, move_grant_i |-> !kill_i, clk_i, rst_ni)
-  `MVU_ASSERT(WriteWithinBurst, w_send |-> sent_credit_q != '0, clk_i, rst_ni)
 
 endmodule

@@ -137,7 +137,7 @@ package mvu_pkg;
 
   // Strided, indexed and segment accesses in this build; without them decode
   // answers those with illegal instruction as well
-  localparam logic MEM_MODES_BUILT = 1'b0;
+  localparam logic MEM_MODES_BUILT = 1'b1;
 
   // Operand requesters, one operand queue each
   typedef enum logic [3:0] {

@@ -56,12 +56,14 @@ rtl/mvu_perm_move.sv
 rtl/mvu_perm_mask_step.sv
 rtl/mvu_perm_mask.sv
 rtl/mvu_perm.sv
+rtl/mvu_lsu_addr_elem.sv
 rtl/mvu_lsu_addr_walk.sv
 rtl/mvu_lsu_addr_send.sv
 rtl/mvu_lsu_addr.sv
 rtl/mvu_lsu_load_read.sv
 rtl/mvu_lsu_load_merge.sv
 rtl/mvu_lsu_load.sv
+rtl/mvu_lsu_store_beat.sv
 rtl/mvu_lsu_store.sv
 rtl/mvu_lsu_data.sv
 rtl/mvu_top.sv

@@ -70,14 +70,21 @@
     index_used = 0;
   endfunction
 
-  function automatic void load_index(int vs2, int index_eew, bit [63:0] values[$]);
+  // The table is written at once and the returned load reads it back
+  function automatic prog_item_t index_load(int vs2, int index_eew, bit [63:0] values[$]);
     int bytes = index_eew / 8;
+    bit [63:0] table_va;
     if (index_used + values.size() * bytes > INDEX_PAGES * 4096) index_used = 0;
     foreach (values[k])
       for (int b = 0; b < bytes; b++)
         env.poke(PA_INDEX + 48'(index_used + k * bytes + b), values[k][8*b+:8]);
-    env.add(vload(index_eew, vs2, VA_INDEX + 64'(index_used)));
+    table_va = VA_INDEX + 64'(index_used);
     index_used += (values.size() * bytes + 63) / 64 * 64;
+    return vload(index_eew, vs2, table_va);
+  endfunction
+
+  function automatic void load_index(int vs2, int index_eew, bit [63:0] values[$]);
+    env.add(index_load(vs2, index_eew, values));
   endfunction
 
   // count offsets below window, multiples of step; distinct ones where the
@@ -164,10 +171,14 @@
       reads_open = 0;
       writes_open = 0;
     end else begin
-      bit ar_fire = ar_valid && ar_ready;
-      bit r_done = r_valid && r_ready && r.last;
-      bit aw_fire = aw_valid && aw_ready;
-      bit b_done = b_valid && b_ready;
+      bit ar_fire;
+      bit r_done;
+      bit aw_fire;
+      bit b_done;
+      ar_fire = ar_valid && ar_ready;
+      r_done = r_valid && r_ready && r.last;
+      aw_fire = aw_valid && aw_ready;
+      b_done = b_valid && b_ready;
 
       if (axi_watch) begin
         // Open cycles: the bus takes a request and the read ids or write
@@ -966,10 +977,387 @@
     env.irq_per_10k = 30;
     env.tlb_lat_max = 20;
     env.issue_at_release = 1'b1;
+
+    // Memory latency and backpressure drawn per seed
+    env.mem_lat_min = 20;
+    env.mem_lat_max = 200;
+    env.ar_ready_pct = env.rng.range(30, 90);
+    env.aw_ready_pct = env.rng.range(30, 90);
+    env.w_ready_pct = env.rng.range(30, 90);
+    env.r_gap_pct = env.rng.range(5, 40);
+    env.b_gap_pct = env.rng.range(5, 40);
+    env.tlb_ready_pct = env.rng.range(40, 90);
+    env.resp_stall_pct = env.rng.range(10, 50);
     random_mem_stream(1200);
     repeat (2) begin
       wait_cycles(env.rng.range(2000, 8000));
       if (!env.done) pulse_reset(env.rng.range(1, 4));
+    end
+    finish();
+  endtask
+
+  // ------------------------------------------------------------------
+  // Kills, faults and resets in the middle of long accesses
+
+  // Pages of their own for accesses that put one element on each page, at
+  // offsets 0x100 to 0x2ff
+  localparam bit [63:0] VA_WIDE = 64'h0000_0000_7800_0000;
+  localparam bit [47:0] PA_WIDE = 48'h0000_8400_0000;
+  localparam int WIDE_PAGES = 64;
+  localparam bit [63:0] WIDE_STRIDE = 64'h1008;
+
+  function automatic bit [63:0] wide_page(int page);
+    return VA_WIDE + 64'(page * 4096);
+  endfunction
+
+  function automatic void map_wide_pages();
+    for (int p = 0; p < WIDE_PAGES; p++) begin
+      env.map(wide_page(p), PA_WIDE + 48'(p * 4096));
+      env.fill_random(PA_WIDE + 48'(p * 4096 + 256), 512);
+    end
+  endfunction
+
+  function automatic void slow_wide_page(int page, int extra);
+    bit [63:0] va = wide_page(page);
+    env.tlb_slow_extra[va[63:12]] = extra;
+  endfunction
+
+  // Offsets from VA_WIDE onto pages first to first + count - 1 in random
+  // order, element k at byte 0x100 + 8k of its page
+  function automatic void page_offsets(output bit [63:0] values[$], input int first, int count);
+    int pages[$];
+    values.delete();
+    for (int p = 0; p < count; p++) pages.push_back(first + p);
+    for (int p = count - 1; p > 0; p--) begin
+      int other = env.rng.range(0, p);
+      int page = pages[p];
+      pages[p] = pages[other];
+      pages[other] = page;
+    end
+    for (int k = 0; k < count; k++) values.push_back(64'(pages[k] * 4096 + 256 + 8 * k));
+  endfunction
+
+  // Probe of one program item: its issue, the first kill and kill done
+  // after it, its first response, and the TLB answers for its pages
+  int             probe_index = -1;
+  bit [VPN_W-1:0] probe_vpn_first;
+  bit [VPN_W-1:0] probe_vpn_last;
+  longint         probe_issue_at;
+  longint         probe_kill_at;
+  longint         probe_done_at;
+  longint         probe_resp_at;
+  longint         probe_fault_at;
+  int             probe_tlb_before;
+  int             probe_tlb_after;
+  int             tlb_open;
+
+  function automatic void probe(int index, bit [63:0] first_va, bit [63:0] last_va);
+    probe_index = index;
+    probe_vpn_first = first_va[63:12];
+    probe_vpn_last = last_va[63:12];
+    probe_issue_at = -1;
+    probe_kill_at = -1;
+    probe_done_at = -1;
+    probe_resp_at = -1;
+    probe_fault_at = -1;
+    probe_tlb_before = 0;
+    probe_tlb_after = 0;
+  endfunction
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      tlb_open = 0;
+    end else begin
+      tlb_open += int'(tlb_req_valid && tlb_req_ready) - int'(tlb_rsp_valid);
+      if (probe_index >= 0) begin
+        if (issue_valid && issue_ready && !kill && u_core.issue_index_q == probe_index &&
+            probe_issue_at < 0)
+          probe_issue_at = env.cycle;
+        if (probe_issue_at >= 0) begin
+          bit answered;
+          bit in_kill;
+          answered = tlb_rsp_valid && u_tlb.answered.vpn >= probe_vpn_first &&
+                     u_tlb.answered.vpn <= probe_vpn_last;
+          in_kill = probe_kill_at >= 0 && probe_done_at < 0 && env.cycle > probe_kill_at;
+          if (kill && probe_kill_at < 0) probe_kill_at = env.cycle;
+          if (answered && probe_kill_at < 0) probe_tlb_before++;
+          if (answered && in_kill) probe_tlb_after++;
+          if (answered && in_kill && tlb_rsp.status != TLB_OK && probe_fault_at < 0)
+            probe_fault_at = env.cycle;
+          if (kill_done && probe_kill_at >= 0 && probe_done_at < 0) probe_done_at = env.cycle;
+          if (resp_valid && resp_ready && u_core.inflight.size() > 0 &&
+              u_core.inflight[0].index == probe_index && probe_resp_at < 0)
+            probe_resp_at = env.cycle;
+        end
+      end
+    end
+  end
+
+  // One kill per run, at each delay after the issue of item. The setup
+  // items go ahead of every run, because the access may overwrite them.
+  // Registers and memory are compared after every kill. The sweep fails
+  // when no kill lands while translations of the access are still due, or
+  // with fault_expected, when no faulting translation answers after a kill.
+  task automatic kill_sweep(string name, prog_item_t setup[$], prog_item_t item,
+                            bit [63:0] first_va, bit [63:0] last_va, int last_delay, int step,
+                            bit fault_expected);
+    int runs = 0;
+    int in_prepass = 0;
+    int committed = 0;
+    int fault_after = 0;
+    for (int delay = 0; delay <= last_delay; delay += step) begin
+      foreach (setup[k]) env.add(setup[k]);
+      run_program();
+      probe(env.prog.size(), first_va, last_va);
+      env.kill_after_index = env.prog.size();
+      env.kill_after_delay = delay;
+      env.add(item);
+      run_program();
+      env.kill_after_index = -1;
+      runs++;
+      if (probe_kill_at < 0 || probe_done_at < 0) continue;
+      if (probe_tlb_before > 0 && probe_tlb_after > 0) in_prepass++;
+      if (probe_resp_at >= 0 && probe_resp_at <= probe_done_at) committed++;
+      if (probe_fault_at >= 0) fault_after++;
+    end
+    probe_index = -1;
+    env.note($sformatf("%s: %0d kills, %0d inside the pre-pass, %0d after a move (no flush), %0d before a faulting translation",
+                       name, runs, in_prepass, committed, fault_after));
+    if (in_prepass == 0)
+      env.fail($sformatf("%s: no kill landed while translations of the access were due", name));
+    if (fault_expected && fault_after == 0)
+      env.fail($sformatf("%s: no faulting translation answered between a kill and kill done",
+                         name));
+  endtask
+
+  // S2 and R6 with strides and indices: a kill during the long pre-pass of
+  // accesses over 16 pages each, some slow to translate
+  task automatic test_mem_kill();
+    bit [63:0]  values[$];
+    prog_item_t setup[$];
+    mem_prologue();
+    map_index_pages();
+    map_wide_pages();
+    env.check_after_kill = 1'b1;
+    env.mem_lat_min = 20;
+    env.mem_lat_max = 60;
+    env.tlb_lat_max = 4;
+    for (int p = 3; p < WIDE_PAGES; p += 4) slow_wide_page(p, 20);
+    set_config(16, 64, 2);
+    run_program();
+
+    kill_sweep("vlse64", setup, strided(1'b0, 64, 1, 16, wide_page(0) + 64'h100, WIDE_STRIDE),
+               wide_page(0), wide_page(15), 132, 12, 1'b0);
+
+    // Destination on its own index group, as in R6
+    page_offsets(values, 16, 16);
+    setup.push_back(index_load(8, 64, values));
+    kill_sweep("vluxei64 v8 indexed by v8", setup, indexed(1'b0, 1'b0, 64, 1, 8, VA_WIDE, 8),
+               wide_page(16), wide_page(31), 132, 12, 1'b0);
+
+    setup.delete();
+    kill_sweep("vsse32 with a negative stride", setup,
+               strided(1'b1, 32, 1, 20, wide_page(47) + 64'h200, -(WIDE_STRIDE - 64'd4)),
+               wide_page(32), wide_page(47), 132, 12, 1'b0);
+
+    page_offsets(values, 48, 16);
+    setup.push_back(index_load(28, 64, values));
+    kill_sweep("vsuxei64", setup, indexed(1'b1, 1'b0, 64, 1, 24, VA_WIDE, 28), wide_page(48),
+               wide_page(63), 132, 12, 1'b0);
+
+    setup.delete();
+    kill_sweep("vlsseg2e32", setup,
+               strided(1'b0, 32, 2, 4, wide_page(0) + 64'h140, WIDE_STRIDE), wide_page(0),
+               wide_page(15), 132, 12, 1'b0);
+    env.check_after_kill = 1'b0;
+    finish();
+  endtask
+
+  // S2: the element 12 page of each access is missing and slow to
+  // translate, so the pre-pass finds the fault after many of the kills.
+  // A moved access answers with its trap before kill done, a flushed one
+  // is issued again and traps then.
+  task automatic test_mem_kill_fault();
+    bit [63:0]  values[$];
+    prog_item_t setup[$];
+    mem_prologue();
+    map_index_pages();
+    map_wide_pages();
+    env.check_after_kill = 1'b1;
+    env.mem_lat_min = 20;
+    env.mem_lat_max = 60;
+    env.tlb_lat_max = 4;
+    for (int p = 1; p < WIDE_PAGES; p += 4) slow_wide_page(p, 15);
+    for (int page = 12; page < WIDE_PAGES; page += 16) begin
+      env.unmap(wide_page(page));
+      slow_wide_page(page, 40);
+    end
+    set_config(16, 64, 2);
+    run_program();
+
+    kill_sweep("vlse64 faulting at element 12", setup,
+               strided(1'b0, 64, 1, 16, wide_page(0) + 64'h100, WIDE_STRIDE), wide_page(0),
+               wide_page(15), 180, 12, 1'b1);
+
+    page_offsets(values, 16, 16);
+    setup.push_back(index_load(24, 64, values));
+    kill_sweep("vluxei64 with one element on a missing page", setup,
+               indexed(1'b0, 1'b0, 64, 1, 8, VA_WIDE, 24), wide_page(16), wide_page(31), 180, 12,
+               1'b1);
+
+    setup.delete();
+    kill_sweep("vsse64 faulting at element 12", setup,
+               strided(1'b1, 64, 1, 20, wide_page(32) + 64'h100, WIDE_STRIDE), wide_page(32),
+               wide_page(47), 180, 12, 1'b1);
+
+    kill_sweep("vlsseg2e32 faulting at element 12 field 0", setup,
+               strided(1'b0, 32, 2, 4, wide_page(0) + 64'h140, WIDE_STRIDE), wide_page(0),
+               wide_page(15), 180, 12, 1'b1);
+    env.check_after_kill = 1'b0;
+    finish();
+  endtask
+
+  // Reset at a chosen cycle after the issue of the probed item. The
+  // state of the bus and the TLB is kept for the tally.
+  bit reset_armed;
+  bit reset_fired;
+  bit reset_in_access;
+  int reset_tlb_open;
+  int reset_bus_open;
+
+  task automatic reset_after_issue(int delay);
+    reset_fired = 1'b0;
+    while (reset_armed && probe_issue_at < 0) @(posedge clk);
+    repeat (delay) if (reset_armed) @(posedge clk);
+    if (!reset_armed) return;
+    reset_fired = 1'b1;
+    reset_in_access = probe_resp_at < 0;
+    reset_tlb_open = tlb_open;
+    reset_bus_open = reads_open + writes_open;
+    pulse_reset(env.rng.range(1, 4));
+  endtask
+
+  // The access runs once with a reset at each delay after its issue, then
+  // again from its setup, and registers and memory are compared. The sweep
+  // fails unless some reset lands while translations are outstanding and
+  // some while bus transactions are.
+  task automatic reset_sweep(string name, prog_item_t setup[$], prog_item_t item, int delays[$]);
+    int in_prepass = 0;
+    int on_bus = 0;
+    foreach (delays[d]) begin
+      foreach (setup[k]) env.add(setup[k]);
+      run_program();
+      probe(env.prog.size(), '0, '0);
+      env.add(item);
+      foreach (setup[k]) env.add(setup[k]);
+      env.add(item);
+      add_check();
+      reset_armed = 1'b1;
+      fork
+        reset_after_issue(delays[d]);
+      join_none
+      run_program();
+      reset_armed = 1'b0;
+      wait fork;
+      if (!env.done) run_program();
+      if (reset_fired && reset_in_access) begin
+        if (reset_tlb_open > 0) in_prepass++;
+        if (reset_bus_open > 0) on_bus++;
+      end
+    end
+    probe_index = -1;
+    env.note($sformatf("%s: %0d resets, %0d with translations and %0d with bus transactions open",
+                       name, delays.size(), in_prepass, on_bus));
+    if (in_prepass == 0)
+      env.fail($sformatf("%s: no reset landed while translations were outstanding", name));
+    if (on_bus == 0)
+      env.fail($sformatf("%s: no reset landed while bus transactions were outstanding", name));
+  endtask
+
+  task automatic test_mem_reset();
+    bit [63:0]  values[$];
+    prog_item_t setup[$];
+    int         delays[$] = '{3, 12, 30, 60, 100, 160};
+    mem_prologue();
+    map_index_pages();
+    map_wide_pages();
+    env.issue_at_release = 1'b1;
+    env.mem_lat_min = 40;
+    env.mem_lat_max = 120;
+    for (int p = 2; p < WIDE_PAGES; p += 5) slow_wide_page(p, 20);
+    run_program();
+
+    page_offsets(values, 0, 16);
+    setup.push_back(vset(16, 64, 2));
+    setup.push_back(index_load(24, 64, values));
+    reset_sweep("vluxei64", setup, indexed(1'b0, 1'b0, 64, 1, 8, VA_WIDE, 24), delays);
+
+    page_offsets(values, 32, 16);
+    setup.delete();
+    setup.push_back(vset(16, 64, 2));
+    setup.push_back(index_load(28, 32, values));
+    reset_sweep("vsoxei32", setup, indexed(1'b1, 1'b1, 32, 1, 16, VA_WIDE, 28), delays);
+
+    page_offsets(values, 16, 16);
+    setup.delete();
+    setup.push_back(vset(16, 64, 2));
+    setup.push_back(index_load(24, 64, values));
+    reset_sweep("vluxseg2ei64", setup, indexed(1'b0, 1'b0, 64, 2, 8, VA_WIDE, 24), delays);
+
+    // The segment load crosses onto a page that is slow to translate
+    setup.delete();
+    setup.push_back(vset(16, 64, 2));
+    env.tlb_slow_extra[VA_DATA[63:12] + 3] = 30;
+    reset_sweep("vlseg4e32", setup, segment(1'b0, 32, 4, 8, VA_DATA + 64'h3000 - 64'h80), delays);
+    reset_sweep("vssseg3e16", setup,
+                strided(1'b1, 16, 3, 16, wide_page(48) + 64'h100, WIDE_STRIDE), delays);
+    finish();
+  endtask
+
+  // S5 under strided, segment and indexed accesses: stores and loads of the
+  // same bytes through two virtual pages of one physical page, a strided
+  // load that crosses onto the aliased page, and an ordered indexed store
+  // that alternates between the two names
+  task automatic test_mem_alias();
+    mem_prologue();
+    map_index_pages();
+    env.map(VA_ALIAS, PA_DATA + 48'(2 * 4096));
+    env.map(VA_ALIAS + 64'h1000, PA_DATA + 48'(3 * 4096));
+    env.mem_lat_min = 20;
+    env.mem_lat_max = 200;
+    for (int k = 0; k < 4; k++) begin
+      int        offset = 8 * env.rng.range(0, 480);
+      bit [63:0] data_va = VA_DATA + 64'h2000 + 64'(offset);
+      bit [63:0] alias_va = VA_ALIAS + 64'(offset);
+      bit [63:0] values[$];
+      set_config(16, 64, 2);
+
+      // Store, then load through the other name
+      env.add(strided(1'b1, 64, 1, 8, data_va, 64'd24));
+      env.add(strided(1'b0, 64, 1, 16, alias_va, 64'd16));
+      env.add(segment(1'b1, 32, 4, 8, alias_va + 64'h40));
+      env.add(segment(1'b0, 32, 4, 16, data_va + 64'h40));
+
+      // Load, then a store over its bytes through the other name
+      env.add(strided(1'b0, 64, 2, 24, alias_va, 64'd48));
+      env.add(strided(1'b1, 64, 2, 8, data_va, 64'd48));
+
+      // Strided load over pages 1 to 3, whose page 2 a store wrote as the alias
+      env.add(strided(1'b1, 64, 1, 24, VA_ALIAS + 64'(offset % 512), 64'd512));
+      env.add(strided(1'b0, 64, 1, 16, VA_DATA + 64'h1000 + 64'(offset % 512), 64'd512));
+
+      // Elements 2j and 2j + 1 name one location, and the ordered store
+      // leaves element 2j + 1
+      values.delete();
+      for (int j = 0; j < 8; j++) begin
+        values.push_back(data_va + 64'(8 * j));
+        values.push_back(alias_va + 64'(8 * j));
+      end
+      load_index(28, 64, values);
+      env.add(indexed(1'b1, 1'b1, 64, 1, 8, 64'd0, 28));
+      env.add(indexed(1'b0, 1'b0, 64, 1, 16, 64'd0, 28));
+      env.add(strided(1'b0, 64, 1, 20, data_va, 64'd8));
+      add_check();
     end
     finish();
   endtask
@@ -1035,6 +1423,10 @@
       "mem_s4": test_mem_s4();
       "random_mem": test_random_mem();
       "mem_rate": test_mem_rate();
+      "mem_kill": test_mem_kill();
+      "mem_kill_fault": test_mem_kill_fault();
+      "mem_reset": test_mem_reset();
+      "mem_alias": test_mem_alias();
       default: found = 1'b0;
     endcase
   endtask

@@ -7,6 +7,7 @@ module tb_lsu;
   localparam longint unsigned Va2m = 64'h0000_0000_4000_0000;
   localparam longint unsigned Pa2m = 64'h0000_0020_0000_0000;
   localparam int unsigned Pages4k = 16;
+  localparam int unsigned OperandPlaces = 3;
 
   typedef enum int {
     OP_NORMAL,
@@ -25,9 +26,21 @@ module tb_lsu;
     longint unsigned base;
     int              evl;
     int              vstart;
+    // Strided, indexed and segment accesses; eew is the data width, which
+    // is SEW for indexed access
+    mop_e            mop;
+    int              nf;
+    int              sew;
+    int              lmul;
+    int              emul8;
+    int              index_eew;
+    int              index_emul8;
+    longint unsigned stride;
+    int              vs2;
     // Progress
     bit              dispatched;
     bit              flushed;
+    int              flushes;
     int              slot;
     bit              pp_seen;
     pp_kind_e        pp_kind;
@@ -40,6 +53,7 @@ module tb_lsu;
     cause_e          cause;
     longint unsigned tval;
     int              elem;
+    int              field;
   } expect_t;
 
   // Clock, reset and run control
@@ -264,6 +278,28 @@ module tb_lsu;
     return image[elem/8][elem%8];
   endfunction
 
+  // Index values are zero-extended and the address sums wrap at 64 bits
+  function automatic longint unsigned elem_index(insn_t insn, int elem);
+    int bytes;
+    longint unsigned value;
+    bytes = 1 << insn.index_eew;
+    value = 0;
+    for (int part = 0; part < bytes; part++) begin
+      value |= 64'(ref_vrf[(insn.vs2 * 64 + elem * bytes + part) % 2048]) << (8 * part);
+    end
+    return value;
+  endfunction
+
+  function automatic longint unsigned field_va(insn_t insn, int elem, int field);
+    int bytes;
+    bytes = 1 << insn.eew;
+    case (insn.mop)
+      MOP_STRIDED: return insn.base + 64'(elem) * insn.stride + 64'(field * bytes);
+      MOP_INDEX_U, MOP_INDEX_O: return insn.base + elem_index(insn, elem) + 64'(field * bytes);
+      default: return insn.base + 64'(elem * insn.nf + field) * 64'(bytes);
+    endcase
+  endfunction
+
   // Expected pre-pass result, element by element as the specification walks
   function automatic expect_t expect_of(insn_t insn);
     expect_t result;
@@ -273,29 +309,34 @@ module tb_lsu;
     result.cause = CAUSE_LD_PAGE;
     result.tval = 0;
     result.elem = 0;
+    result.field = 0;
     bytes = 1 << insn.eew;
     for (int elem = insn.vstart; elem < insn.evl; elem++) begin
-      longint unsigned va, pa, ppn;
-      tlb_status_e status;
-      bit huge_page;
       if (!insn.vm && !mask_bit(ref_vrf, elem)) continue;
-      va = insn.base + longint'(elem) * bytes;
-      if (va % bytes != 0) begin
-        result.fault = 1;
-        result.cause = insn.store ? CAUSE_ST_MISALIGN : CAUSE_LD_MISALIGN;
-      end else if (!translate(va, pa, status, huge_page, ppn)) begin
-        result.fault = 1;
-        if (status == TLB_PAGE_FAULT) begin
-          result.cause = insn.store ? CAUSE_ST_PAGE : CAUSE_LD_PAGE;
-        end else begin
-          result.cause = insn.store ? CAUSE_ST_ACCESS : CAUSE_LD_ACCESS;
+      // Within a segment the fields go in order
+      for (int field = 0; field < insn.nf; field++) begin
+        longint unsigned va, pa, ppn;
+        tlb_status_e status;
+        bit huge_page;
+        va = field_va(insn, elem, field);
+        if (va % bytes != 0) begin
+          result.fault = 1;
+          result.cause = insn.store ? CAUSE_ST_MISALIGN : CAUSE_LD_MISALIGN;
+        end else if (!translate(va, pa, status, huge_page, ppn)) begin
+          result.fault = 1;
+          if (status == TLB_PAGE_FAULT) begin
+            result.cause = insn.store ? CAUSE_ST_PAGE : CAUSE_LD_PAGE;
+          end else begin
+            result.cause = insn.store ? CAUSE_ST_ACCESS : CAUSE_LD_ACCESS;
+          end
         end
-      end
-      if (result.fault) begin
-        result.tval = va;
-        result.elem = elem;
-        result.kind = (insn.kind == OP_FF && elem != 0) ? PP_TRIM : PP_FAULT;
-        return result;
+        if (result.fault) begin
+          result.tval = va;
+          result.elem = elem;
+          result.field = field;
+          result.kind = (insn.kind == OP_FF && elem != 0) ? PP_TRIM : PP_FAULT;
+          return result;
+        end
       end
     end
     return result;
@@ -308,18 +349,24 @@ module tb_lsu;
     expected = expect_of(insn);
     bytes = 1 << insn.eew;
     limit = expected.fault ? expected.elem : insn.evl;
-    for (int elem = insn.vstart; elem < limit; elem++) begin
+
+    // The fields below a faulting field of its segment are done too
+    for (int elem = insn.vstart; elem <= limit && elem < insn.evl; elem++) begin
+      int fields;
       if (!insn.vm && !mask_bit(ref_vrf, elem)) continue;
-      for (int part = 0; part < bytes; part++) begin
-        longint unsigned va, pa, ppn;
-        tlb_status_e status;
-        bit huge_page;
-        int reg_byte;
-        va = insn.base + longint'(elem) * bytes + part;
-        void'(translate(va, pa, status, huge_page, ppn));
-        reg_byte = insn.vd * 64 + elem * bytes + part;
-        if (insn.store) ref_mem[pa] = ref_vrf[reg_byte];
-        else ref_vrf[reg_byte] = ref_read(pa);
+      fields = elem == limit ? expected.field : insn.nf;
+      for (int field = 0; field < fields; field++) begin
+        for (int part = 0; part < bytes; part++) begin
+          longint unsigned va, pa, ppn;
+          tlb_status_e status;
+          bit huge_page;
+          int reg_byte;
+          va = field_va(insn, elem, field) + 64'(part);
+          void'(translate(va, pa, status, huge_page, ppn));
+          reg_byte = (insn.vd + field * insn.regs) * 64 + elem * bytes + part;
+          if (insn.store) ref_mem[pa] = ref_vrf[reg_byte];
+          else ref_vrf[reg_byte] = ref_read(pa);
+        end
       end
     end
   endfunction
@@ -355,8 +402,18 @@ module tb_lsu;
     insn.base = 0;
     insn.evl = 0;
     insn.vstart = 0;
+    insn.mop = MOP_UNIT;
+    insn.nf = 1;
+    insn.sew = 0;
+    insn.lmul = 0;
+    insn.emul8 = 8;
+    insn.index_eew = 0;
+    insn.index_emul8 = 8;
+    insn.stride = 0;
+    insn.vs2 = 0;
     insn.dispatched = 0;
     insn.flushed = 0;
+    insn.flushes = 0;
     insn.slot = 0;
     insn.pp_seen = 0;
     insn.pp_kind = PP_CLEAR;
@@ -446,6 +503,46 @@ module tb_lsu;
     for (int group = first_group; group < first_group + groups; group++) begin
       if (insn.store) uop.rd_groups[group] = 1'b1;
       else uop.wr_groups[group] = 1'b1;
+    end
+    if (!insn.vm) uop.rd_groups[1:0] = 2'b11;
+    if (insn.mop != MOP_UNIT || insn.nf > 1) uop = mode_uop(insn, uop);
+    return uop;
+  endfunction
+
+  // Fields of a strided, indexed or segment access. Each field covers its
+  // EMUL registers, and only the first group of a fractional one.
+  function automatic uop_t mode_uop(insn_t insn, uop_t uop);
+    bit indexed;
+    indexed = insn.mop == MOP_INDEX_U || insn.mop == MOP_INDEX_O;
+    uop.sew = vsew_e'(insn.sew);
+    uop.lmul = vlmul_e'(insn.lmul);
+    uop.eew_d = vsew_e'(insn.eew);
+    uop.eew_a = SEW_64;
+    uop.eew_b = vsew_e'(indexed ? insn.index_eew : insn.eew);
+    uop.src_a = SRC_SCALAR;
+    uop.vs2 = VREG_W'(insn.vs2);
+    uop.rs2 = insn.stride;
+    uop.mem.mop = insn.mop;
+    uop.mem.nf = 3'(insn.nf - 1);
+    uop.mem.eew = vsew_e'(indexed ? insn.index_eew : insn.eew);
+    uop.rd_groups = '0;
+    uop.wr_groups = '0;
+    for (int field = 0; field < insn.nf; field++) begin
+      for (int group = 0; group < 2 * insn.regs; group++) begin
+        int index;
+        if (insn.emul8 < 8 && group != 0) continue;
+        index = (insn.vd + field * insn.regs) * 2 + group;
+        if (insn.store) uop.rd_groups[index] = 1'b1;
+        else uop.wr_groups[index] = 1'b1;
+      end
+    end
+    if (indexed) begin
+      int index_regs;
+      index_regs = insn.index_emul8 < 8 ? 1 : insn.index_emul8 / 8;
+      for (int group = 0; group < 2 * index_regs; group++) begin
+        if (insn.index_emul8 < 8 && group != 0) continue;
+        uop.rd_groups[insn.vs2*2+group] = 1'b1;
+      end
     end
     if (!insn.vm) uop.rd_groups[1:0] = 2'b11;
     return uop;
@@ -715,6 +812,7 @@ module tb_lsu;
         again.dispatched = 0;
         again.flushed = 0;
         again.pp_seen = 0;
+        again.flushes++;
         prog.insert(next_insn + index, again);
       end
     end
@@ -818,6 +916,19 @@ module tb_lsu;
       if (opnd_valid[index] && opnd_ready[index]) void'(opnd_queue[index].pop_front());
     end
 
+    // The register file drops the requests and operands of flushed slots at
+    // the flush. Left queued, they would look live once the slot is reused.
+    if (kill) begin
+      foreach (rq_queue[index]) begin
+        for (int entry = rq_queue[index].size() - 1; entry >= 0; entry--) begin
+          if (flushed[rq_queue[index][entry].slot]) rq_queue[index].delete(entry);
+        end
+        for (int entry = opnd_queue[index].size() - 1; entry >= 0; entry--) begin
+          if (flushed[opnd_queue[index][entry].data.slot]) opnd_queue[index].delete(entry);
+        end
+      end
+    end
+
     // Kill, and kill done once committed work is over
     kill  <= 1'b0;
     flush <= '0;
@@ -838,7 +949,11 @@ module tb_lsu;
       killing   = 0;
       trap_hold = 0;
     end
-    if (random_kills && !killing && kill_timer < 0 && rnd(1000) < kill_permille) begin
+    // An ordered indexed load reads one element per memory latency and may
+    // write nothing for thousands of cycles, so random kills pause once the
+    // commit pointer has been flushed twice, to let it commit.
+    if (random_kills && !killing && kill_timer < 0 && rnd(1000) < kill_permille &&
+        !(commit_pointer() >= 0 && prog[slot_insn[commit_pointer()]].flushes >= 2)) begin
       kill_timer = 0;
     end
 
@@ -883,9 +998,12 @@ module tb_lsu;
       end
     end
 
-    // The sequencer takes no request of a flushed slot in the kill cycle
+    // The sequencer takes no request of a flushed slot in the kill cycle.
+    // The register file holds two operands per requester and one request
+    // in collection, and a request waits while all three places are taken.
     foreach (rq_ready[index]) begin
-      rq_ready[index] <= chance(rq_ready_percent) && !kill_raised;
+      rq_ready[index] <= chance(rq_ready_percent) && !kill_raised &&
+          rq_queue[index].size() + opnd_queue[index].size() < OperandPlaces;
     end
     wr_ready <= chance(ready_percent);
 
@@ -1124,6 +1242,9 @@ module tb_lsu;
             "  slot %0d: insn %0d %s eew %0d evl %0d vstart %0d vm %0b base %h, pre-pass %s, moved %0b, waits for %s",
             slot, slot_insn[slot], kind, 8 << insn.eew, insn.evl, insn.vstart, insn.vm, insn.base,
             pre_pass, slot_moved[slot], waits);
+        if (insn.mop != MOP_UNIT || insn.nf > 1)
+          $display("    %s nf %0d sew %0d lmul code %0d stride %0d index eew %0d", insn.mop.name(),
+                   insn.nf, 8 << insn.sew, insn.lmul, $signed(insn.stride), 8 << insn.index_eew);
       end
     end
 
@@ -1144,21 +1265,24 @@ module tb_lsu;
                  index), rq_queue[index].size(), rq_queue[index][0].slot);
       end
       if (opnd_queue[index].size() != 0) begin
-        $display("  %s: %0d operands not taken, ready %0b", requester_name(index),
-                 opnd_queue[index].size(), opnd_ready[index]);
+        $display("  %s: %0d operands not taken, ready %0b, oldest of slot %0d (valid %0b)",
+                 requester_name(index), opnd_queue[index].size(), opnd_ready[index],
+                 opnd_queue[index][0].data.slot, slot_valid[opnd_queue[index][0].data.slot]);
       end
     end
     if (wr_valid && !wr_ready) $display("  register file write offered, not taken");
     if (ar_valid && !ar_ready) $display("  AXI AR offered, not taken");
     if (aw_valid && !aw_ready) $display("  AXI AW offered, not taken");
     if (w_valid && !w_ready) $display("  AXI W offered, not taken");
+    if (b_valid) $display("  AXI B offered, ready %0b", b_ready);
     foreach (reads[index]) begin
       $display("  AXI read id %0d addr %h: %0d of %0d beats sent", reads[index].req.id,
                reads[index].req.addr, reads[index].sent, int'(reads[index].req.len) + 1);
     end
     foreach (writes[index]) begin
       string due;
-      due = writes[index].ready_at == 0 ? "not due" : "due";
+      due = writes[index].ready_at == 0 ? "not due" :
+          $sformatf("due at cycle %0d", writes[index].ready_at);
       $display("  AXI write addr %h: %0d of %0d beats received, response %s",
                writes[index].req.addr, writes[index].received, int'(writes[index].req.len) + 1,
                due);
@@ -1205,6 +1329,7 @@ module tb_lsu;
     for (int index = 0; index < 2048; index++) begin
       vrf[index] = byte'(rnd(256));
     end
+    if (index_fill >= 0) fill_index(index_fill);
     ref_vrf = vrf;
     ref_mem = mem;
   endtask
@@ -1374,6 +1499,141 @@ module tb_lsu;
     prog.push_back(make_insn(0, OP_FF, 3, 1, 20, Va4k + 64'h501, 8, 0, 1));
     prog.push_back(make_insn(0, OP_FF, 3, 1, 21, Va4k + 64'h601, 8, 2, 1));
     prog.push_back(make_insn(0, OP_NORMAL, 0, 1, 22, Va4k + 64'h701, 64, 0, 1));
+  endfunction
+
+  // ------------------------------------------------------------------------
+  // Strided, indexed and segment accesses. v24 to v31 hold an index table
+  // at one index EEW per program, so loads stay below v24 and off v0.
+  // ------------------------------------------------------------------------
+  int index_fill = -1;
+
+  // Offsets are 64-byte slots, distinct over 512 elements; at 8 bits they
+  // are 8-byte slots, distinct over 32
+  function automatic void fill_index(int index_eew);
+    int bytes;
+    bytes = 1 << index_eew;
+    for (int elem = 0; elem < 512 / bytes; elem++) begin
+      longint unsigned value;
+      value = index_eew == 0 ? 64'((elem * 37) % 32 * 8) : 64'((elem * 37) % 512 * 64);
+      for (int part = 0; part < bytes; part++) vrf[24*64+elem*bytes+part] = value[8*part+:8];
+    end
+  endfunction
+
+  function automatic int lmul_code_of(int eighths);
+    case (eighths)
+      1: return 5;
+      2: return 6;
+      4: return 7;
+      8: return 0;
+      16: return 1;
+      32: return 2;
+      default: return 3;
+    endcase
+  endfunction
+
+  // eew is the data EEW, or the index EEW of an indexed access; sizes are
+  // log2 of bytes, LMUL in eighths
+  function automatic insn_t mode_insn(mop_e mop, bit store, int eew, int sew, int lmul8,
+                                      int nf, int evl, int vstart, bit vm, int vd,
+                                      longint unsigned base, longint unsigned stride, bit ff);
+    insn_t insn;
+    bit indexed;
+    indexed = mop == MOP_INDEX_U || mop == MOP_INDEX_O;
+    insn = blank_insn();
+    insn.store = store;
+    insn.kind = ff ? OP_FF : OP_NORMAL;
+    insn.mop = mop;
+    insn.nf = nf;
+    insn.sew = sew;
+    insn.lmul = lmul_code_of(lmul8);
+    insn.eew = indexed ? sew : eew;
+    insn.emul8 = indexed ? lmul8 : (lmul8 << eew) >> sew;
+    insn.index_eew = indexed ? eew : 0;
+    insn.index_emul8 = indexed ? (lmul8 << eew) >> sew : 8;
+    insn.regs = insn.emul8 < 8 ? 1 : insn.emul8 / 8;
+    insn.vs2 = indexed ? 24 : 0;
+    insn.stride = stride;
+    insn.evl = evl;
+    insn.vstart = vstart;
+    insn.vm = vm;
+    insn.vd = vd;
+    insn.base = base;
+    return insn;
+  endfunction
+
+  // kind 0 strided, 1 indexed, 2 unit-stride segment, -1 any
+  function automatic insn_t random_mode_insn(int kind, int index_eew);
+    mop_e mop;
+    bit store, indexed, ff;
+    int eew, sew, lmul8, nf, emul8, index_emul8, regs, vlmax, evl, bytes, vd, tries;
+    longint unsigned base, stride;
+    if (kind < 0) kind = rnd(3);
+    mop = kind == 0 ? MOP_STRIDED : kind == 1 ? (chance(50) ? MOP_INDEX_O : MOP_INDEX_U) : MOP_UNIT;
+    indexed = kind == 1;
+    store = chance(45);
+    tries = 0;
+    do begin
+      tries++;
+      nf = kind == 2 ? 2 + rnd(7) : chance(50) ? 1 : 2 + rnd(7);
+      sew = rnd(4);
+      lmul8 = 1 << rnd(7);
+      eew = indexed ? index_eew : rnd(4);
+      emul8 = indexed ? lmul8 : (lmul8 << eew) >> sew;
+      index_emul8 = (lmul8 << eew) >> sew;
+      regs = emul8 < 8 ? 1 : emul8 / 8;
+    end while (tries < 200 && !((1 << sew) <= lmul8 && emul8 >= 1 && emul8 <= 64 &&
+                                  ((lmul8 << eew) % (1 << sew)) == 0 && nf * regs <= 8 &&
+                                  (!indexed || (index_emul8 >= 1 && index_emul8 <= 64))));
+    vlmax = (lmul8 * 8) >> sew;
+    evl = chance(30) ? vlmax : rnd(vlmax + 1);
+    bytes = 1 << (indexed ? sew : eew);
+    vd = regs * (1 + rnd((24 - nf * regs) / regs));
+    base = Va4k + (64'(rnd(8 * 4096)) & ~64'(bytes - 1));
+    if (chance(4)) base += 64'(1 + rnd(7));
+
+    // Stores keep their segments apart, since their order is not defined
+    case (rnd(6))
+      0: stride = store ? 64'(nf * bytes) : 64'd0;
+      1: stride = 64'(nf * bytes * (1 + rnd(8)));
+      2: stride = -64'(nf * bytes * (1 + rnd(8)));
+      3: stride = 64'(4096 + nf * bytes);
+      4: stride = 64'(bytes * (1 + rnd(3)) + 1);
+      default: stride = 64'(64 * (1 + rnd(16)));
+    endcase
+    if (store && $signed(stride) > -longint'(nf * bytes) && $signed(stride) < longint'(nf * bytes))
+      stride = 64'(nf * bytes);
+    if (indexed && store && mop == MOP_INDEX_U && index_eew == 0 && (nf * bytes > 8 || evl > 32))
+      mop = MOP_INDEX_O;
+    ff = kind == 2 && !store && chance(25);
+    return mode_insn(mop, store, eew, sew, lmul8, nf, evl, chance(15) ? rnd(evl + 2) : 0,
+                     chance(60), vd, base, kind == 0 ? stride : 64'd0, ff);
+  endfunction
+
+  // Faults at chosen elements and fields, against the unmapped page after
+  // the window and the access-fault page 7
+  function automatic void add_mode_fault_cases();
+    longint unsigned edge_4k;
+    edge_4k = Va4k + 64'(Pages4k) * 4096;
+    // vlse32, stride 1 KiB: element 5
+    prog.push_back(mode_insn(MOP_STRIDED, 0, 2, 2, 8, 1, 16, 0, 1, 8, edge_4k - 5 * 1024, 1024, 0));
+    prog.push_back(mode_insn(MOP_STRIDED, 1, 2, 2, 8, 1, 16, 0, 1, 8, edge_4k - 5 * 1024, 1024, 0));
+    // vlsseg4e16, stride 40: element 7, field 2
+    prog.push_back(mode_insn(MOP_STRIDED, 0, 1, 1, 8, 4, 16, 0, 1, 8, edge_4k - 284, 40, 0));
+    prog.push_back(mode_insn(MOP_STRIDED, 1, 1, 1, 8, 4, 16, 2, 0, 8, edge_4k - 284, 40, 0));
+    // vlseg8e64: element 3, field 3; the same on the access-fault page
+    prog.push_back(mode_insn(MOP_UNIT, 0, 3, 3, 8, 8, 8, 0, 1, 8, edge_4k - 216, 0, 0));
+    prog.push_back(mode_insn(MOP_UNIT, 1, 3, 3, 8, 8, 8, 1, 1, 8, Va4k + 64'h7000 - 216, 0, 0));
+    // Fault-only-first: element 0 traps, element 5 trims, vstart 3 trims at 3
+    prog.push_back(mode_insn(MOP_UNIT, 0, 1, 1, 8, 4, 16, 0, 1, 8, edge_4k - 2, 0, 1));
+    prog.push_back(mode_insn(MOP_UNIT, 0, 1, 1, 8, 4, 16, 0, 1, 12, edge_4k - 46, 0, 1));
+    prog.push_back(mode_insn(MOP_UNIT, 0, 1, 1, 8, 4, 16, 3, 1, 16, edge_4k - 24, 0, 1));
+    // Misaligned: element 1 of a strided segment, field 0 of a segment store
+    prog.push_back(mode_insn(MOP_STRIDED, 0, 2, 2, 8, 2, 8, 0, 1, 8, Va4k + 64'h100, 6, 0));
+    prog.push_back(mode_insn(MOP_UNIT, 1, 2, 2, 8, 3, 8, 0, 1, 8, Va4k + 64'h102, 0, 0));
+    // Indexed at 64 bits from page 9: the first offset of 7 pages or more is element 13
+    prog.push_back(mode_insn(MOP_INDEX_U, 0, 3, 3, 64, 1, 64, 0, 1, 8, Va4k + 9 * 4096, 0, 0));
+    prog.push_back(mode_insn(MOP_INDEX_O, 1, 3, 2, 32, 2, 64, 0, 0, 8, Va4k + 9 * 4096, 0, 0));
+    prog.push_back(mode_insn(MOP_INDEX_O, 0, 3, 0, 8, 8, 64, 0, 1, 8, Va4k + 9 * 4096 - 8, 0, 0));
   endfunction
 
   task automatic run_test();
@@ -1596,12 +1856,124 @@ module tb_lsu;
         wait_reset_program(20000);
         return;
       end
+      "strided": begin
+        for (int index = 0; index < 200; index++) prog.push_back(random_mode_insn(0, 0));
+      end
+      "indexed": begin
+        for (int index_eew = 0; index_eew < 4; index_eew++) begin
+          index_fill = index_eew;
+          for (int index = 0; index < 25; index++) prog.push_back(random_mode_insn(1, index_eew));
+          if (index_eew < 3) run_program(limit);
+        end
+      end
+      "segment": begin
+        index_fill = rnd(4);
+        for (int index = 0; index < 200; index++) begin
+          insn_t insn;
+          insn = random_mode_insn(rnd(3), index_fill);
+          if (insn.nf == 1 && chance(80)) insn = random_mode_insn(2, index_fill);
+          prog.push_back(insn);
+        end
+      end
+      "modes_basic": begin
+        // One small access of each kind per program, so a hang names its kind
+        index_fill = 3;
+        prog.push_back(mode_insn(MOP_STRIDED, 0, 2, 2, 8, 1, 16, 0, 1, 8, Va4k + 64'h100, 24, 0));
+        run_program(20000);
+        prog.push_back(mode_insn(MOP_STRIDED, 1, 2, 2, 8, 1, 16, 0, 1, 8, Va4k + 64'h1100, -8, 0));
+        run_program(20000);
+        prog.push_back(mode_insn(MOP_STRIDED, 0, 2, 2, 8, 1, 16, 0, 0, 8, Va4k + 64'h100, 24, 0));
+        run_program(20000);
+        prog.push_back(mode_insn(MOP_STRIDED, 1, 2, 2, 8, 1, 16, 0, 0, 8, Va4k + 64'h1100, 8, 0));
+        run_program(20000);
+        prog.push_back(mode_insn(MOP_UNIT, 0, 1, 1, 8, 3, 32, 0, 1, 8, Va4k + 64'h200, 0, 0));
+        run_program(20000);
+        prog.push_back(mode_insn(MOP_UNIT, 1, 1, 1, 8, 3, 32, 0, 1, 8, Va4k + 64'h2200, 0, 0));
+        run_program(20000);
+        prog.push_back(mode_insn(MOP_STRIDED, 0, 0, 0, 8, 2, 64, 0, 1, 8, Va4k + 64'h300, 5, 0));
+        run_program(20000);
+        prog.push_back(mode_insn(MOP_INDEX_U, 0, 3, 3, 8, 1, 8, 0, 1, 8, Va4k, 0, 0));
+        run_program(20000);
+        prog.push_back(mode_insn(MOP_INDEX_O, 0, 3, 3, 8, 1, 8, 0, 1, 8, Va4k, 0, 0));
+        run_program(20000);
+        prog.push_back(mode_insn(MOP_INDEX_U, 1, 3, 3, 8, 1, 8, 0, 1, 8, Va4k + 64'h8000, 0, 0));
+        run_program(20000);
+        prog.push_back(mode_insn(MOP_UNIT, 0, 3, 3, 8, 8, 8, 0, 1, 8, Va4k + 64'h400, 0, 1));
+      end
+      "modes_one": begin
+        // One access from plusargs, to replay a case alone
+        int mop_code, store, eew, sew, lmul8, nf, evl, vstart, vm, vd, ff;
+        longint unsigned base, stride;
+        mop_code = 2;
+        store = 0;
+        eew = 2;
+        sew = 2;
+        lmul8 = 8;
+        nf = 1;
+        evl = 8;
+        vstart = 0;
+        vm = 1;
+        vd = 8;
+        ff = 0;
+        base = Va4k;
+        stride = 8;
+        void'($value$plusargs("mop=%d", mop_code));
+        void'($value$plusargs("store=%d", store));
+        void'($value$plusargs("eew=%d", eew));
+        void'($value$plusargs("sew=%d", sew));
+        void'($value$plusargs("lmul8=%d", lmul8));
+        void'($value$plusargs("nf=%d", nf));
+        void'($value$plusargs("evl=%d", evl));
+        void'($value$plusargs("vstart=%d", vstart));
+        void'($value$plusargs("vm=%d", vm));
+        void'($value$plusargs("vd=%d", vd));
+        void'($value$plusargs("ff=%d", ff));
+        void'($value$plusargs("base=%h", base));
+        void'($value$plusargs("stride=%d", stride));
+        void'($value$plusargs("index_eew=%d", index_fill));
+        prog.push_back(mode_insn(mop_e'(mop_code), store, eew, sew, lmul8, nf, evl, vstart, vm, vd,
+                                 base, stride, ff));
+      end
+      "modes_fault": begin
+        map4k[(Va4k>>12)+7] = '{map4k[(Va4k>>12)+7].ppn, TLB_ACCESS_FAULT};
+        index_fill = 3;
+        add_mode_fault_cases();
+      end
+      "modes_random": begin
+        // Kills, backpressure and faults over every kind mixed with unit-stride
+        random_kills = 1;
+        ready_percent = 60;
+        rq_ready_percent = 60;
+        map4k[(Va4k>>12)+11] = '{map4k[(Va4k>>12)+11].ppn, TLB_ACCESS_FAULT};
+        index_fill = rnd(4);
+        for (int index = 0; index < 300; index++) begin
+          if (chance(25)) begin
+            insn_t insn;
+            insn = random_insn(6);
+            if (!insn.store && insn.vd + insn.regs > 24) insn.vd = insn.regs * rnd(24 / insn.regs);
+            if (!insn.store && insn.vd == 0) insn.vd = insn.regs;
+            prog.push_back(insn);
+          end else begin
+            prog.push_back(random_mode_insn(-1, index_fill));
+          end
+        end
+      end
       "bandwidth": begin
         run_bandwidth();
         return;
       end
       default: fail({"unknown test ", test_name});
     endcase
+    if ($test$plusargs("show_prog")) begin
+      foreach (prog[index]) begin
+        $display("insn %0d: %s eew %0d evl %0d vstart %0d vm %0b vd %0d base %h %s nf %0d sew %0d lmul code %0d stride %0d index eew %0d ff %0b",
+                 index, prog[index].store ? "store" : "load", 8 << prog[index].eew,
+                 prog[index].evl, prog[index].vstart, prog[index].vm, prog[index].vd,
+                 prog[index].base, prog[index].mop.name(), prog[index].nf,
+                 8 << prog[index].sew, prog[index].lmul, $signed(prog[index].stride),
+                 8 << prog[index].index_eew, prog[index].kind == OP_FF);
+      end
+    end
     run_program(limit);
   endtask
 

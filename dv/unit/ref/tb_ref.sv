@@ -334,15 +334,18 @@ module tb_ref;
       expect_illegal("vmv.x.s", opv(6'b010000, 1, 5'd2, 5'd0, MVV, 5'd6));
     if (!UNITS_BUILT[UNIT_IMUL])
       expect_illegal("vsadd fixed point", opv(6'b100001, 1, 5'd2, 5'd4, IVV, 5'd6));
-    expect_illegal("vlse8 strided", vload(3'd0, 5'd4, 1, 5'd11, 3'd0, 2'd2));
-    expect_illegal("vluxei8 indexed", vload(3'd0, 5'd4, 1, 5'd2, 3'd0, 2'd1));
-    expect_illegal("vlseg2e8", vload(3'd0, 5'd4, 1, 5'd0, 3'd1));
+    if (!MEM_MODES_BUILT) begin
+      expect_illegal("vlse8 strided", vload(3'd0, 5'd4, 1, 5'd11, 3'd0, 2'd2));
+      expect_illegal("vluxei8 indexed", vload(3'd0, 5'd4, 1, 5'd2, 3'd0, 2'd1));
+      expect_illegal("vlseg2e8", vload(3'd0, 5'd4, 1, 5'd0, 3'd1));
+    end
     begin
       ref_insn_t d = model.decode(opv(6'b100001, 1, 5'd2, 5'd4, IVV, 5'd6));
       if (!model.legal_arith(d, 3'd0) || model.not_built(d) != !UNITS_BUILT[UNIT_IMUL])
         fail("vsadd must be legal, and built exactly when the multiplier is");
       d = model.decode(vload(3'd0, 5'd4, 1, 5'd0, 3'd1));
-      if (!model.legal_mem(d) || !model.not_built(d)) fail("vlseg2e8 legal and not built");
+      if (!model.legal_mem(d) || model.not_built(d) != !MEM_MODES_BUILT)
+        fail("vlseg2e8 must be legal, and built exactly when the memory modes are");
       d = model.decode(vload(3'd0, 5'd28, 1, 5'd0, 3'd7));
       if (model.legal_mem(d)) fail("vlseg8e8 from v28 runs past v31");
     end
