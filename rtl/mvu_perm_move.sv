@@ -141,6 +141,7 @@ module mvu_perm_move
     .take_i     (funnel_take),
     .opnd_i     (opnd_i),
     .entry_i    (opnd_entry),
+    .ring_i     (ring),
     .advance_i  (pack_advance),
     .valid_o    (pack_valid),
     .data_o     (pack_data),

@@ -3,7 +3,8 @@
 // byte moves down by the number of dropped bytes below it, one bit of that
 // distance per level from the lowest, so two kept bytes never meet. Slides
 // pass through the same network with every source byte kept except those past
-// VLMAX of a fractional group, which leave as zero.
+// VLMAX of a fractional group, which leave as zero. The last level sits after
+// the register to keep the operand-to-register path inside one cycle.
 `include "mvu_assert.svh"
 
 module mvu_perm_move_pack
@@ -18,6 +19,7 @@ module mvu_perm_move_pack
   input logic        take_i,
   input opnd_t       opnd_i,
   input move_entry_t entry_i,
+  input move_entry_t ring_i   [MOVE_ENTRIES],
   input logic        advance_i,
 
   output logic                   valid_o,
@@ -32,8 +34,12 @@ module mvu_perm_move_pack
   output logic                   final_o
 );
 
+  localparam int unsigned LastLevel = MOVE_BYTE_W - 1;
+  localparam int unsigned LastShift = 1 << LastLevel;
+
   logic                   valid_q;
   logic [    GROUP_W-1:0] data_q;
+  logic [GROUP_BYTES-1:0] last_move_q;
   logic [  MOVE_BYTE_W:0] count_q;
   logic [MASK_STEP_W-1:0] active_q;
   logic [MOVE_STEP_W-1:0] step_q;
@@ -47,12 +53,43 @@ module mvu_perm_move_pack
   logic [    GROUP_W-1:0] data;
   logic [  MOVE_BYTE_W:0] count;
   logic [MASK_STEP_W-1:0] active;
+  logic [GROUP_BYTES-1:0] last_move;
+
+  // Body bounds of each ring entry. These depend on entry registers only, so
+  // a step needs just a compare against the group that holds each bound.
+  logic [       VL_W-1:0] upper_group [MOVE_ENTRIES];
+  logic [       VL_W-1:0] lower_group [MOVE_ENTRIES];
+  logic [MASK_STEP_W-1:0] group_elems [MOVE_ENTRIES];
+  logic [MASK_STEP_W-1:0] upper_part  [MOVE_ENTRIES];
+  logic [MASK_STEP_W-1:0] lower_part  [MOVE_ENTRIES];
+
+  always_comb begin
+    for (int entry = 0; entry < MOVE_ENTRIES; entry++) begin
+      logic [2:0] shift;
+      logic [MOVE_BYTE_W-1:0] upper_rest;
+      logic [MOVE_BYTE_W-1:0] lower_rest;
+      shift = elem_log(ring_i[entry].sew);
+      upper_group[entry] = ring_i[entry].vl >> shift;
+      lower_group[entry] = ring_i[entry].lower >> shift;
+      upper_rest = MOVE_BYTE_W'(ring_i[entry].vl) & MOVE_BYTE_W'((1 << shift) - 1);
+      lower_rest = MOVE_BYTE_W'(ring_i[entry].lower) & MOVE_BYTE_W'((1 << shift) - 1);
+      for (int k = 0; k < MASK_STEP_W; k++) begin
+        group_elems[entry][k] = (k < (MASK_STEP_W >> ring_i[entry].sew));
+        upper_part[entry][k]  = (MOVE_BYTE_W'(k) < upper_rest) && group_elems[entry][k];
+        lower_part[entry][k]  = (MOVE_BYTE_W'(k) >= lower_rest) && group_elems[entry][k];
+      end
+    end
+  end
 
   assign slide = (move_kind_e'(opnd_i.ctx[CTX_KIND+:2]) != MOVE_COMPRESS);
 
   always_comb begin
     logic [MOVE_STEP_W-1:0] step;
-    logic [7:0] elem_base;
+    logic [MASK_STEP_W-1:0] window[4];
+    logic ptr;
+    logic [VL_W-1:0] step_wide;
+    logic [MASK_STEP_W-1:0] upto;
+    logic [MASK_STEP_W-1:0] from;
     logic [MASK_STEP_W-1:0] body;
     logic [MASK_STEP_W-1:0] chosen;
     logic [GROUP_BYTES-1:0] keep;
@@ -62,10 +99,27 @@ module mvu_perm_move_pack
     logic [GROUP_BYTES-1:0] live;
 
     step = opnd_i.ctx[CTX_STEP+:MOVE_STEP_W];
-    elem_base = 8'(step) << elem_log(entry_i.sew);
-    body = body_elems(entry_i.sew, step, entry_i.vl, entry_i.lower);
+
+    // Elements in [lower, vl), the same set as body_elems
+    ptr = opnd_i.ctx[CTX_ENTRY];
+    step_wide = VL_W'(step);
+    if (step_wide < upper_group[ptr]) upto = group_elems[ptr];
+    else if (step_wide == upper_group[ptr]) upto = upper_part[ptr];
+    else upto = '0;
+    if (step_wide < lower_group[ptr]) from = '0;
+    else if (step_wide == lower_group[ptr]) from = lower_part[ptr];
+    else from = '1;
+    body   = upto & from;
     active = entry_i.vm ? body : body & opnd_i.mask;
-    chosen = MASK_STEP_W'(opnd_i.a >> elem_base) & body;
+
+    // Mask bits of this step, one window per SEW so that the step selects
+    // through a plain multiplexer rather than a shifter. The e8 window wraps
+    // after eight steps, because a mask group covers eight e8 groups.
+    window[0] = opnd_i.a[MASK_STEP_W*step[2:0]+:MASK_STEP_W];
+    window[1] = MASK_STEP_W'(opnd_i.a[(MASK_STEP_W/2)*step+:MASK_STEP_W/2]);
+    window[2] = MASK_STEP_W'(opnd_i.a[(MASK_STEP_W/4)*step+:MASK_STEP_W/4]);
+    window[3] = MASK_STEP_W'(opnd_i.a[(MASK_STEP_W/8)*step+:MASK_STEP_W/8]);
+    chosen = window[entry_i.sew] & body;
     if (slide) begin
       for (int index = 0; index < GROUP_BYTES; index++) begin
         keep[index] = opnd_i.ctx[CTX_SOURCE] && ((MOVE_BYTE_W + 1)'(index) < entry_i.src_bytes);
@@ -95,7 +149,7 @@ module mvu_perm_move_pack
     // Two kept bytes never land on the same place, so each level is an OR of
     // the byte that stays and the byte that moves in, and a byte that leaves
     // or was dropped reads as zero
-    for (int level = 0; level < MOVE_BYTE_W; level++) begin
+    for (int level = 0; level < LastLevel; level++) begin
       for (int index = 0; index < GROUP_BYTES; index++) begin
         logic stay;
         logic arrive;
@@ -113,6 +167,7 @@ module mvu_perm_move_pack
 
     for (int index = 0; index < GROUP_BYTES; index++) begin
       data[8*index+:8] = bytes[index];
+      last_move[index] = live[index] && drop_below[index][LastLevel];
     end
   end
 
@@ -127,6 +182,7 @@ module mvu_perm_move_pack
   always_ff @(posedge clk_i) begin
     if (take_i) begin
       data_q <= data;
+      last_move_q <= last_move;
       count_q <= count;
       active_q <= active;
       step_q <= opnd_i.ctx[CTX_STEP+:MOVE_STEP_W];
@@ -138,8 +194,18 @@ module mvu_perm_move_pack
     end
   end
 
+  // Last level. Bytes that were dropped or have left are zero by now, so
+  // each place is the OR of the byte that stays and the byte that arrives.
+  always_comb begin
+    for (int index = 0; index < GROUP_BYTES; index++) begin
+      data_o[8*index+:8] = last_move_q[index] ? 8'd0 : data_q[8*index+:8];
+    end
+    for (int index = 0; index < GROUP_BYTES - LastShift; index++) begin
+      if (last_move_q[index+LastShift]) data_o[8*index+:8] |= data_q[8*(index+LastShift)+:8];
+    end
+  end
+
   assign valid_o = valid_q;
-  assign data_o = data_q;
   assign count_o = count_q;
   assign active_o = active_q;
   assign step_o = step_q;
