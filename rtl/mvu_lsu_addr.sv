@@ -98,6 +98,7 @@ module mvu_lsu_addr
   logic [InsnDepth-1:0] insn_valid_q;
   logic [InsnDepth-1:0] insn_dead_q;
   logic [InsnDepth-1:0] insn_ended_q;
+  logic [InsnDepth-1:0] insn_stopped_q;
   logic [InsnDepth-1:0] insn_sent_q;
   logic [InsnDepth-1:0] insn_closed_q;
 
@@ -208,7 +209,7 @@ module mvu_lsu_addr
       .flush_i         (flush_i),
       .insn_i          (insn_q),
       .insn_dead_i     (insn_dead_q),
-      .insn_ended_i    (insn_ended_q),
+      .insn_ended_i    (insn_ended_q | insn_stopped_q),
       .insn_start_i    (insn_start_q),
       .insn_tail_i     (insn_tail_q),
       .walk_ptr_o      (walk_ptr),
@@ -267,7 +268,7 @@ module mvu_lsu_addr
   tb_entry_t res_entry;
   lsu_insn_t res_insn;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic res_go, res_dead, res_fault, res_follow, res_take;
+  logic res_go, res_ready, res_ends, res_hold, res_dead, res_fault, res_follow, res_take;
   logic res_rsp_now, res_translated, res_page_fault, res_access_fault;
   logic [PPN_W-1:0] res_ppn;
   logic res_huge;
@@ -291,8 +292,9 @@ module mvu_lsu_addr
   assign res_page_fault = res_rsp_now ? tlb_rsp_i.status == TLB_PAGE_FAULT : res_entry.page_fault;
   assign res_access_fault = res_rsp_now ? tlb_rsp_i.status == TLB_ACCESS_FAULT :
       res_entry.access_fault;
-  assign res_go = tb_res_q != tb_tail_q && res_entry.closed &&
+  assign res_ready = tb_res_q != tb_tail_q && res_entry.closed &&
       (res_entry.kind != TB_PAGE || res_translated);
+  assign res_go = res_ready && !res_hold;
   assign res_dead = insn_dead_q[res_entry.insn] || insn_ended_q[res_entry.insn] || slot_flushed(
       flush_i, res_insn.slot
   );
@@ -403,11 +405,22 @@ module mvu_lsu_addr
   assign mask_word = mask_started_q ? mask_word_q : WordW'(mask_insn.vstart >> mask_shift);
   assign mask_last_word = WordW'((mask_insn.vl - 1'b1) >> mask_shift);
   assign mask_skip = !(mask_insn.masked || mask_indexed) || insn_dead_q[mask_idx] ||
-      insn_ended_q[mask_idx] ||
+      insn_ended_q[mask_idx] || insn_stopped_q[mask_idx] ||
       slot_flushed(
       flush_i, mask_insn.slot
   ) || mask_insn.vstart >= mask_insn.vl || (walk_ptr - insn_head_q) > (mask_ptr_q - insn_head_q);
   assign mask_issue = mask_active && !mask_skip && (!px_rq_valid_q || px_rq_ready_i);
+
+  // Early end of an instruction
+  // A run that ends its instruction waits while an operand request of that
+  // slot is presented or being issued, because the slot completes with the
+  // run's result and the request must be gone by then. The instruction stops
+  // its prefetch and walk at once, and the walker drops the words that were
+  // still owed to it, which lets the request be taken.
+  assign res_ends = res_ready && !res_dead && (res_fault || res_entry.kind == TB_EMPTY);
+  assign res_hold = res_ends &&
+      ((px_rq_valid_q && px_rq_q.slot == res_insn.slot) ||
+      (mask_issue && mask_insn.slot == res_insn.slot));
 
   // Instruction freeing, oldest first
   logic insn_free;
@@ -422,6 +435,7 @@ module mvu_lsu_addr
       insn_valid_q <= '0;
       insn_dead_q <= '0;
       insn_ended_q <= '0;
+      insn_stopped_q <= '0;
       insn_sent_q <= '0;
       insn_closed_q <= '0;
       insn_head_q <= '0;
@@ -432,6 +446,7 @@ module mvu_lsu_addr
         insn_valid_q[insn_tail_q[InsnIdxW-1:0]] <= 1'b1;
         insn_dead_q[insn_tail_q[InsnIdxW-1:0]] <= 1'b0;
         insn_ended_q[insn_tail_q[InsnIdxW-1:0]] <= 1'b0;
+        insn_stopped_q[insn_tail_q[InsnIdxW-1:0]] <= 1'b0;
         insn_sent_q[insn_tail_q[InsnIdxW-1:0]] <= 1'b0;
         insn_closed_q[insn_tail_q[InsnIdxW-1:0]] <= 1'b0;
         insn_tail_q <= insn_tail_q + 1'b1;
@@ -451,6 +466,9 @@ module mvu_lsu_addr
       end
       if (res_go && res_outcome == TB_END) begin
         insn_ended_q[res_entry.insn] <= 1'b1;
+      end
+      if (res_ends) begin
+        insn_stopped_q[res_entry.insn] <= 1'b1;
       end
       if (data_send) begin
         insn_sent_q[send_insn] <= 1'b1;
@@ -613,6 +631,8 @@ module mvu_lsu_addr
   `MVU_ASSERT(TlbRspRoom, tlb_push |-> rsp_fifo_ready, clk_i, rst_ni)
   `MVU_ASSERT(FollowNeverAsks, res_rsp_now |-> !res_follow, clk_i, rst_ni)
   `MVU_ASSERT(NoIndexOperands, !dx_opnd_valid_i, clk_i, rst_ni)
+  `MVU_ASSERT(NoRequestAtEnd, res_go && res_ends |-> !(px_rq_valid_q && px_rq_q.slot == pp.slot),
+              clk_i, rst_ni)
   `MVU_ASSERT(ResolveInsideBuffer, tb_ptr_t'(tb_res_q - tb_head) <= tb_ptr_t'(tb_tail_q - tb_head),
               clk_i, rst_ni)
 

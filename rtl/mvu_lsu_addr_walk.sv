@@ -170,11 +170,56 @@ module mvu_lsu_addr_walk
   logic [VPN_W-1:0] cur_page;
   logic [OffsetW-1:0] cur_offset;
 
+  // Copy of the step instruction
+  // We read the table into flops, at the step pointer or at the entry after
+  // it when the pointer moves, to keep the table mux off the element address
+  // path. Entries never change once written, and a new entry reaches the
+  // step stage one cycle later than it did without the copy.
+  lsu_insn_t copy_insn_q;
+  logic [XLEN-1:0] copy_start_q, copy_stride_q;
+  logic copy_valid_q, copy_elem_q, copy_indexed_q;
+  logic [2:0] copy_nf_q;
+  vsew_e copy_index_eew_q;
+  insn_idx_t next_idx;
+  logic step_next;
+
   assign step_idx = step_ptr_q[InsnIdxW-1:0];
-  assign step_insn = insn_i[step_idx];
-  assign start_addr = insn_start_i[step_idx];
-  assign step_active = step_ptr_q != insn_tail_i;
-  assign step_elem = insn_elem_i[step_idx];
+  assign next_idx = step_idx + 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_valid_q <= 1'b0;
+    end else if (step_next) begin
+      copy_valid_q <= insn_ptr_t'(step_ptr_q + 1'b1) != insn_tail_i;
+    end else begin
+      copy_valid_q <= step_ptr_q != insn_tail_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (step_next) begin
+      copy_insn_q <= insn_i[next_idx];
+      copy_start_q <= insn_start_i[next_idx];
+      copy_stride_q <= insn_stride_i[next_idx];
+      copy_elem_q <= insn_elem_i[next_idx];
+      copy_indexed_q <= insn_indexed_i[next_idx];
+      copy_nf_q <= insn_nf_i[next_idx];
+      copy_index_eew_q <= insn_index_eew_i[next_idx];
+    end else begin
+      copy_insn_q <= insn_i[step_idx];
+      copy_start_q <= insn_start_i[step_idx];
+      copy_stride_q <= insn_stride_i[step_idx];
+      copy_elem_q <= insn_elem_i[step_idx];
+      copy_indexed_q <= insn_indexed_i[step_idx];
+      copy_nf_q <= insn_nf_i[step_idx];
+      copy_index_eew_q <= insn_index_eew_i[step_idx];
+    end
+  end
+
+  assign step_insn = copy_insn_q;
+  assign start_addr = copy_start_q;
+  assign step_active = copy_valid_q;
+  assign step_elem = copy_elem_q;
   assign step_insn_dead = insn_dead_i[step_idx] || insn_ended_i[step_idx] || slot_flushed(
       flush_i, step_insn.slot
   );
@@ -227,12 +272,12 @@ module mvu_lsu_addr_walk
       .restart_i    (elem_restart),
       .tag_i        (step_insn.tag),
       .masked_i     (step_insn.masked),
-      .indexed_i    (insn_indexed_i[step_idx]),
+      .indexed_i    (copy_indexed_q),
       .eew_i        (step_insn.eew),
-      .index_eew_i  (insn_index_eew_i[step_idx]),
-      .nf_i         (insn_nf_i[step_idx]),
+      .index_eew_i  (copy_index_eew_q),
+      .nf_i         (copy_nf_q),
       .base_i       (step_insn.base),
-      .stride_i     (insn_stride_i[step_idx]),
+      .stride_i     (copy_stride_q),
       .vstart_i     (step_insn.vstart),
       .vl_i         (step_insn.vl),
       .chunk_valid_i(word_valid),
@@ -294,10 +339,20 @@ module mvu_lsu_addr_walk
     end
   end
 
+  assign step_next = abandon || (emit && step_last);
   assign emit = step_active && !abandon && step_take &&
       (step_insn_dead || step_empty || (step_elem ? elem_valid : (!step_insn.masked || word_ready)));
-  assign word_pop = step_elem ? elem_pop : (word_stale ||
-      (emit && word_ready && (step_last || SpanW'(step_end) == word_end)));
+
+  // Words of an instruction that ended early can still arrive after the walk
+  // has moved on, so a word older than the step instruction is dropped here
+  logic [LSU_TAG_W-1:0] word_age;
+  logic word_old;
+
+  assign word_age = step_insn.tag - word_head.tag;
+  assign word_old = word_valid && (step_active ? word_age != '0 && !word_age[LSU_TAG_W-1] :
+      step_ptr_q == insn_tail_i);
+  assign word_pop = word_old || (step_elem ? elem_pop : (word_stale ||
+      (emit && word_ready && (step_last || SpanW'(step_end) == word_end))));
 
   // Step stage registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -308,7 +363,7 @@ module mvu_lsu_addr_walk
       page_q <= '0;
       offset_q <= '0;
     end else begin
-      if (abandon || (emit && step_last)) begin
+      if (step_next) begin
         step_ptr_q <= step_ptr_q + 1'b1;
         started_q  <= 1'b0;
       end else if (emit && !step_elem) begin
