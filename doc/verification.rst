@@ -4,7 +4,7 @@ Verification plan
 
 We verify Matera-VPU at the top level against one transaction-level reference
 model, and give only the hardest units (``mvu_seq``, ``mvu_vrf``, the memory
-units, ``mvu_fma`` and ``mvu_fdiv``) testbenches of their own. Expected values
+units, ``mvu_fma``, ``mvu_fdiv`` and ``mvu_perm``) testbenches of their own. Expected values
 always come from the model or from an independent implementation, never from
 the RTL. Assertions are on in every run.
 
@@ -156,6 +156,15 @@ and max at FP16, FP32 and FP64 and the exact widening from FP16 and FP32, in
 every rounding mode, with 2,000 sets per combination in CI. The reduction
 order itself is checked at the top level against the reference model, whose
 tree is checked by hand-worked sums (``unit/ref/ref_perm tree``).
+
+The testbench of ``mvu_perm`` (``dv/unit/perm``) stands in for the sequencer
+and the register file and takes its expected values from the reference model
+run on the same instruction stream. Besides results and completion scalars,
+it fails on a read outside the slot's groups, a write to a group that no
+request named as destination, ``last`` on a gather or compress read, a
+reduction or slide-up reading vs2 out of group order, and completions out of
+program order. It builds in about a minute, so the unit's mutants run
+against it.
 
 The acceptance run is ``make fpvec`` (``dv/fpvec.sh``), outside CI. Every
 line of ``dv/unit/*/fpvec.list`` names a testbench, an operation, a format

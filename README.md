@@ -62,9 +62,10 @@ in flight, chained through a group-granular scoreboard.
   slides, gathers, `vcompress`, mask logic, `vcpop`, `vfirst`,
   `vmsbf`/`vmsif`/`vmsof`, `viota`, `vid` and the scalar moves, with a
   three-stage FP adder of its own (`mvu_perm`).
-- Unit-stride loads and stores at EEW 8 to 64, masked, resuming from vstart,
-  mask loads and stores, whole-register loads and stores and fault-only-first
-  loads, with a per-page translation pre-pass and precise traps.
+- Unit-stride, strided, indexed (ordered and unordered) and segment loads and
+  stores at EEW 8 to 64, masked, resuming from vstart, mask loads and stores,
+  whole-register loads and stores and fault-only-first loads, with a per-page
+  translation pre-pass and precise traps.
 - Kill, registered at the port, with committed-instruction completion,
   in-order responses, the bus-error interrupt and the idle output.
 
@@ -112,7 +113,9 @@ the register header for software in `sw/mvu_csr.h`.
 | FP divide unit results and flags per element against softfloat (CI sample) | no mismatch | 0 mismatches in 25,800 sets, 38% special | `make test` (`unit/fdiv vectors 1`) |
 | reference-model FP arithmetic against softfloat (CI sample) | no mismatch | 0 mismatches in 906,000 sets | `make test` (`unit/ref/ref_fp sample 1`) |
 | reduction FP adder results and flags against softfloat (CI sample) | no mismatch | 0 mismatches in 110,000 sets, 58% special | `make test` (`unit/perm_fadd vectors 1`) |
+| strided and indexed element requests per cycle while the bus accepts them, fixed 20-cycle memory | 1 per cycle | 1.00 (vsse64, vlse16), 0.98 (vsuxei64), 0.78 (vlse64, vluxei64, known issue) | `make test` (`top/top mem_rate 1`) |
 | chaining of reductions and slide-ups on a producer, first write to first read | 3 cycles | 1 cycle (vadd to vredsum, vfadd to vfredosum and vfredusum, vadd to vslideup, LMUL 8) | `make test` (`top/top perm_chain_latency 1`) |
+| FMA acceptance run, one million sets per operation, format and rounding mode (design-review row R13) | no mismatch, at least 30% special | 0 mismatches in 270,000,000 sets over 270 combinations, 69% special (at least 47% in each) | `make fpvec` with `FPVEC_BENCHES=fma` |
 | reduction FP adder, acceptance run at 20,000 sets per combination | no mismatch | 0 mismatches in 1,100,000 sets, 58% special | `make fpvec` with `FPVEC_COUNT=20000 FPVEC_BENCHES=perm_fadd` |
 
 Synthesis of each unit alone at 400 MHz (2.5 ns) at the slow corner, from
@@ -123,94 +126,91 @@ block about 250,000 cells.
 |---|---|---|---|
 | `mvu_issue` | 33,223 | +660 ps | |
 | `mvu_seq` | 51,424 | +934 ps | |
-| `mvu_vrf` | 102,493 | +427 ps | under 100,000 |
+| `mvu_vrf` | 95,805 | +587 ps | under 100,000 |
 | `mvu_ialu` | 47,585 | +254 ps | |
 | `mvu_imul` | 131,733 | +267 ps | about 50,000 |
 | `mvu_fma` | 152,760 | +533 ps | about 60,000 |
 | `mvu_fdiv` | 101,361 | +868 ps | about 40,000 |
-| `mvu_lsu_addr` | 19,881 | +667 ps | |
-| `mvu_lsu_data` | 56,620 | +549 ps | under 60,000 |
-| `mvu_perm_fadd` (in `mvu_perm`) | 5,307 | +713 ps | |
-| `mvu_perm_move` (in `mvu_perm`) | 41,014 | not reported | |
-| `mvu_perm_mask` (in `mvu_perm`) | 24,853 | not reported | |
+| `mvu_lsu_addr` | 37,763 | +457 ps | |
+| `mvu_lsu_data` | 62,007 | +401 ps | under 60,000 (known issue) |
+| `mvu_perm` | 68,216 | -77 ps (known issue) | |
+| `mvu_perm_red` (in `mvu_perm`) | 25,475 | +648 ps | |
+| `mvu_perm_move` (in `mvu_perm`) | 24,466 | +121 ps | |
+| `mvu_perm_mask` (in `mvu_perm`) | 16,757 | +118 ps | |
 
 The `mvu_imul` row was measured one step before the RTL of this build, before
 its last Booth-row change (that lane alone measured 23,052 cells, +976 ps).
 The `mvu_fma` row was measured on this build's RTL before one unused
-assignment was removed. The `mvu_perm_move` and `mvu_perm_mask` rows are the
-cell counts of their synthesis runs, whose timing reports were not reached,
-and `mvu_perm_red` and `mvu_perm` as a whole were not synthesized. `make
-synth` of the whole design was started twice in this build and stopped
-unfinished both times, to free the machine for tests.
+assignment was removed. The memory-unit rows were measured on their final
+RTL from the designer's file list, before integration. `make synth` of the
+whole design was started on the previous build's RTL and had not finished
+when this build was cut.
 
 ## Known issues
 
 Each line is a known gap of this build and its reason.
 
-- Strided, indexed and segment accesses are answered with illegal
-  instruction (`MEM_MODES_BUILT` is 0). Their reference model, top-level
-  tests (`top/top mem_*`, `random_mem`) and Spike program (`ldst_ext`) are
-  in, and the model matches Spike on that program (`unit/ref spike 9`). The
-  memory units' RTL for them was written but left out of this build, because
-  at the top level it left every store with its write addresses sent and no
-  write data, so every test ending in a store hung.
-- The permutation unit's engines had no simulation run before they were
-  integrated. At the top level every perm test passes except
-  `top/top perm_gather 1`, where `vrgather` results are wrong at its item 304
-  (66 mismatching bytes; v7 holds one element repeated where the model
-  gathers different elements). The cause is not found. The reduction, mask
-  and move engines have no testbench of their own.
+- 64-bit strided and indexed loads issue 0.78 element reads per cycle against
+  one (`top/top mem_rate 1`). A load run leaves the issue ring only once its
+  write-permission request (`RQ_LDW`) is taken, and the register file holds
+  three of those per requester. Letting the permission follow the run ring
+  moved the limit to the 32-run merge ring.
+- Unit-stride segment accesses move one field element per run instead of full
+  beats, so a segment store writes one burst per field element.
+- `mvu_lsu_data` is 62,007 cells against under 60,000
+  (`make synth-mvu_lsu_data`) since the strided, indexed and segment accesses
+  were added; its load path (38,285 cells, 17,583 of them in the read stage)
+  dominates.
+- `top/top mem_segment 1`, `spike 10`, `random_mem 1` and `random_mem 2` take
+  longer than the test runner's 300-second limit, because the top-level
+  testbench is built at `-O0` and simulates under a thousand cycles per
+  second. Run without the limit, `mem_segment 1` passes in 309 s and
+  `spike 10` in 457 s. No run of `random_mem 1` or `2` has reached a verdict
+  since the fix of an `RQ_LPX` request that stayed presented after its slot
+  was released, which the unit cases (`unit/lsu modes_fault`,
+  `modes_random`, `strided 3`) now pass.
 - The arithmetic units are far over their share of the planned area: `mvu_fma`
   152,760 cells against about 60,000, `mvu_imul` 131,733 against about
   50,000 and `mvu_fdiv` 101,361 against about 40,000 (`make synth-<unit>`).
-  The FMA and multiply units each had a redesign for area in this build, and
-  the figures are their best. Four full-rate 64 x 64 multiplier arrays cannot
-  fit 50,000 cells with this flow; the FP divide unit keeps four element
-  slices per lane where one splittable datapath would do.
-- `mvu_vrf` is 102,493 cells against the target of under 100,000
-  (`make synth-mvu_vrf`). Its nine operand queues of up to three 256-bit
-  operands dominate. Dropping the unused third operand of the permutation
-  requester gave 99,715 cells, +431 ps, but the register-file testbench still
-  sends that requester a third operand in `unit/vrf conflict`, so the change
-  was taken back for this build.
-- The final multiply-unit RTL, the permutation unit and the whole design
-  have not been synthesized at full size, so their timing at 400 MHz is not
-  measured. The move engine alone is 41,014 cells and the mask engine
-  24,853, well over what their work needs (the move engine's `vcompress`
-  accumulator and slide funnel, the mask engine's per-entry scalar and
-  enable vectors). In `mvu_vrf`,
-  `opnd_ready` now feeds the read arbitration combinationally, so at the top
-  level a unit's write-ready path can chain into the bank arbitration.
+  Each had two redesigns for area, and the figures are their best. Four
+  full-rate 64 x 64 multiplier arrays cannot fit 50,000 cells with this
+  flow. In the FP divide unit a single splittable datapath per lane came out
+  the same size as four element slices, because every element keeps its own
+  decode, special cases, estimate and rounding. One group per cycle at FP16
+  needs 16 element pipelines (about 52,000 cells with the estimate tables)
+  and the four per-lane digit-recurrence iterators take about 30,000, so 40,000
+  would need a lower rate or iterators shared between lanes.
+- The permutation unit's engines are larger than their work should need: the
+  reduction engine 25,475 cells (four 73-bit adders in the integer ALU, the
+  accumulator and beat registers), the move engine 24,466 and the mask
+  engine 16,757 (a 256-bit popcount, the viota prefix and the 256-bit lookup
+  per step). As a whole `mvu_perm` is 68,216 cells and misses 400 MHz by
+  77 ps on 9 endpoints, from the operand input through the mask engine's
+  step logic into its write register (`make synth-mvu_perm`), although the
+  mask engine alone meets it with +118 ps.
 - `top/top fp_rate64 1` and `fp_rate32 1` reach 85.7% of peak FMA rate
   against 90%, because their kernel reads register pairs that the bank hash
   puts in one bank at LMUL 4 (v0/v12 and v4/v8, listed in the
   specification). The same kernel on conflict-free pairs reaches 100%.
-- The FP acceptance run (`make fpvec`) has not been run at the one million
-  sets per combination that the acceptance asks for: the FMA and FP divide
-  lines at 200 sets each, the reduction adder lines at 20,000. CI runs the
-  samples above.
+- The FP acceptance run (`make fpvec`) has not been run at one million sets
+  per combination for the FP divide and reduction adder lines (20,000 each,
+  no mismatch). CI runs the samples above.
 - `mvu_lsu_data` deadlocks `unit/lsu flush_busy 6` and `top/top ff 1` when
   its load run ring is cut from 8 to 4 entries; the cause is not found, and
   the ring stays at 8.
 - A load may wait longer than it needs behind completed stores, because
   completed stores are kept as two byte spans.
-- An instruction with vl 0 can complete in the ALU, the FP divide unit and
-  the mask engine of `mvu_perm` before older instructions of the same unit.
-- `make pnr` has not completed on any unit.
-- Mutant M29 survives and is waived (`dv/mutants/waivers`); its waiver
-  reason was written for the load path before this build's changes and has
-  not been checked again. Mutants M02 and M09 were proved equivalent with eqy
-  outside CI on earlier RTL, and the proofs have not been rerun.
-- The permutation unit has no mutant rows yet, because its tests had not
-  passed when this build was cut.
+- An instruction with vl 0 can complete in the ALU and the FP divide unit
+  before older instructions of the same unit.
+- `make pnr` has not completed on any unit, and `make synth` of the whole
+  design has not completed.
+- Mutants M02 and M09 were proved equivalent with eqy outside CI on earlier
+  RTL, and the proofs have not been rerun.
 - The Murphi protocol models were written when `kill_i` acted directly and
   have not been run again since the kill was registered.
 - The coverage and formal targets are not in CI yet.
-- CI takes far longer than the 10-minute aim (the last run took 64
-  minutes). `make elab` now runs beside the tests, but it still takes about
-  20 minutes on an idle machine, most of it in the FSM and memory passes of
-  the coarse synthesis, and building the top-level testbench takes about 20
-  minutes, most of it compiling one generated C++ file at `-O0`.
-- Design-review rows S4 and S6 and the segment cover point C1 have their
-  tests written (`top/top mem_s4`, `mem_ordered`, `mem_resume`) but not run
-  against the design, since the accesses are not built.
+- CI takes far longer than the 10-minute aim (the last landed run took 42 minutes). `make elab` runs
+  beside the tests, but it still takes about 20 minutes on an idle machine,
+  most of it in the FSM and memory passes of the coarse synthesis. Each
+  top-level test simulates only a few hundred cycles per second at `-O0`, so
+  the longest memory tests take several minutes.
