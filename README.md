@@ -169,6 +169,11 @@ Each line is a known gap of this build and its reason.
   since the fix of an `RQ_LPX` request that stayed presented after its slot
   was released, which the unit cases (`unit/lsu modes_fault`,
   `modes_random`, `strided 3`) now pass.
+- `top/top mem_reset 1` fails its own check that a reset landed while
+  translations of a `vlseg4e32` were outstanding. It passed before the
+  address unit's step stage was registered, which starts a new instruction
+  one cycle later, so the test's reset timing needs to follow; no design
+  fault is known behind it.
 - The arithmetic units are far over their share of the planned area: `mvu_fma`
   152,760 cells against about 60,000, `mvu_imul` 131,733 against about
   50,000 and `mvu_fdiv` 101,361 against about 40,000 (`make synth-<unit>`).
