@@ -929,3 +929,45 @@ reset. A buffer entry is read only after it has been filled, because the
 queue pointers start empty. A vector register read before software writes it
 returns an unknown value, which the RISC-V "V" Vector Extension allows
 (section 3.11, State of Vector Extension at Reset).
+
+Area and clock
+==============
+
+The block runs on one core clock of 400 MHz (2.5 ns) and is timed at the slow
+corner of ASAP7. Every unit must meet that clock alone, and a path that crosses
+a unit boundary is registered on one side of it, so the units also meet it
+together. Cell counts are those of the flow's synthesis with ``-noabc``, with
+the register-file banks, the reorder buffer and the FMA write-back buffer in
+register-file macros. The whole block is budgeted at about 800,000 cells. A
+unit that grows more than a tenth past its share is redesigned before it lands.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20
+
+   * - Unit
+     - Cells
+   * - ``mvu_fma``
+     - 155,000
+   * - ``mvu_imul``
+     - 135,000
+   * - ``mvu_fdiv``
+     - 105,000
+   * - ``mvu_vrf``
+     - 100,000
+   * - ``mvu_perm``
+     - 70,000
+   * - ``mvu_lsu_data``
+     - 65,000
+   * - ``mvu_seq``
+     - 55,000
+   * - ``mvu_ialu``
+     - 50,000
+   * - ``mvu_lsu_addr``
+     - 40,000
+   * - ``mvu_issue``
+     - 35,000
+
+Four FP64-capable FMA lanes and four full-rate 64 x 64 integer multipliers
+take more than a third of the block. Layout runs unit by unit, and a unit past
+40,000 cells is laid out by its lane or engine modules or at a reduced depth.
