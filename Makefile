@@ -3,17 +3,26 @@ BUILD ?= build
 TOP_F := rtl/mvu_top.f
 export TMPDIR ?= /tmp
 
-.PHONY: all check lint test elab mutants test-mutants model fpvec clean
+.PHONY: all check check-elab check-test-mutants lint test elab mutants model fpvec clean
 
 all: check
 
+# Run one target in a sub-make and print its wall time, also when it fails
+timed = @start=$$(date +%s); $(MAKE) --no-print-directory $(1); status=$$?; \
+	echo "make $(1): $$(( $$(date +%s) - start )) s wall time, exit $$status"; exit $$status
+
 # The test command that CI runs. Elaboration is one long Yosys process, so
 # it runs beside the tests and mutants instead of ahead of them.
-check: lint
-	$(MAKE) --no-print-directory -j2 --output-sync=target elab test-mutants
+check:
+	$(call timed,lint)
+	$(MAKE) --no-print-directory -j2 --output-sync=target check-elab check-test-mutants
 
-test-mutants: test
-	$(MAKE) --no-print-directory mutants
+check-elab:
+	$(call timed,elab)
+
+check-test-mutants:
+	$(call timed,test)
+	$(call timed,mutants)
 
 lint:
 	verilator --lint-only -Wall rtl/lint.vlt -f $(TOP_F) --top-module mvu_top
