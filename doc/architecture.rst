@@ -80,9 +80,6 @@ Units
      - AXI master, read reorder buffer, load realignment, store data and
        strobes
 
-This build contains every unit (``UNITS_BUILT`` in ``mvu_pkg``) and every
-memory access kind (``MEM_MODES_BUILT``).
-
 Instruction flow
 ================
 

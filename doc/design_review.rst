@@ -170,7 +170,7 @@ written" are also in the known issues of the verification plan.
        late.
      - high
      - Group masks instead of counters.
-     - ``seq/s4_segment_order`` (segment access not yet built)
+     - ``seq/s4_segment_order``, ``top/mem_s4``
    * - S5
      - Two virtual pages map one physical page. A load and an older store
        through different aliases do not overlap virtually, so the load
@@ -184,4 +184,4 @@ written" are also in the known issues of the verification plan.
      - medium
      - ``vloxei`` issues each element's read only after the previous
        element's data has returned.
-     - in the test plan (indexed access not yet built)
+     - ``top/mem_ordered``

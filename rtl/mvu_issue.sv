@@ -11,10 +11,7 @@
 module mvu_issue
   import mvu_pkg::*;
   import mvu_issue_pkg::*;
-#(
-    parameter logic [NUM_UNITS-1:0] BuiltUnits = UNITS_BUILT,
-    parameter logic BuiltMemModes = MEM_MODES_BUILT
-) (
+(
     input  logic                     clk_i,
     // Ready is gated with the reset, so an instruction can be taken in the
     // first cycle after the release
@@ -91,10 +88,7 @@ module mvu_issue
   staged_t s3_q;
   logic pipe_empty;
 
-  mvu_issue_decode #(
-      .BuiltUnits   (BuiltUnits),
-      .BuiltMemModes(BuiltMemModes)
-  ) u_decode (
+  mvu_issue_decode u_decode (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .valid_i       (iq_valid),
@@ -281,7 +275,7 @@ module mvu_issue
   `MVU_ASSERT(DispatchStable, s3_valid_q && !s3_fire && !kill_q |=> $stable(disp_uop_o), clk_i,
               rst_ni)
   `MVU_ASSERT(DispatchOnlyVector, disp_valid_o |-> s3_q.kind == KIND_VECTOR, clk_i, rst_ni)
-  `MVU_ASSERT(DispatchOnlyBuilt, disp_valid_o |-> BuiltUnits[disp_uop_o.unit], clk_i, rst_ni)
+  `MVU_ASSERT(DispatchToUnit, disp_valid_o |-> disp_uop_o.unit < UNIT_NONE, clk_i, rst_ni)
   `MVU_ASSERT(MemCountNoUnderflow, mem_out |-> mem_count_q != '0, clk_i, rst_ni)
   `MVU_ASSERT(NoDecodeWhileHeld, d1_go |-> !hold_illegal_q && !hold_fault_q, clk_i, rst_ni)
   `MVU_ASSERT_KNOWN(ReadyKnown, issue_ready_o, clk_i, rst_ni)

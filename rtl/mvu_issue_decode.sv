@@ -9,10 +9,7 @@
 module mvu_issue_decode
   import mvu_pkg::*;
   import mvu_issue_pkg::*;
-#(
-    parameter logic [NUM_UNITS-1:0] BuiltUnits = UNITS_BUILT,
-    parameter logic BuiltMemModes = MEM_MODES_BUILT
-) (
+(
     input  logic       clk_i,
     input  logic       rst_ni,
     input  logic       valid_i,
@@ -430,15 +427,7 @@ module mvu_issue_decode
   reg_range_t [NUM_READ_RANGES-1:0] read_ranges;
   reg_range_t write_range;
   logic legal;
-  logic built;
   logic [XLEN-1:0] scalar;
-
-  logic extra_mode;
-
-  // Strided, indexed and segment accesses trap like an absent unit until
-  // the memory units take them
-  assign extra_mode = is_mem && (mop != MOP_UNIT || (umop != UMOP_WHOLE && nf != 3'd0));
-  assign built = BuiltUnits[unit] && (BuiltMemModes || !extra_mode);
 
   always_comb begin
     unique case (scal)
@@ -486,7 +475,7 @@ module mvu_issue_decode
         end
       end
     end else begin
-      legal = vector_legal && built;
+      legal = vector_legal;
       dec_o.kind = KIND_VECTOR;
       dec_o.ff = is_ff;
       dec_o.fp_scalar = (scal == SCAL_F);

@@ -132,13 +132,6 @@ package mvu_pkg;
   } unit_e;
   localparam int unsigned NUM_UNITS = 6;
 
-  // Units present in this build; decode answers the others with illegal instruction
-  localparam logic [NUM_UNITS-1:0] UNITS_BUILT = 6'b11_1111;
-
-  // Strided, indexed and segment accesses in this build; without them decode
-  // answers those with illegal instruction as well
-  localparam logic MEM_MODES_BUILT = 1'b1;
-
   // Operand requesters, one operand queue each
   typedef enum logic [3:0] {
     RQ_IALU = 4'd0,

@@ -2,8 +2,7 @@
 // are decoded in mvu_issue, tracked and dispatched by mvu_seq, read and write
 // their operands through mvu_vrf and execute in the functional units. Memory
 // instructions run their translation pre-pass in mvu_lsu_addr and move data
-// over AXI in mvu_lsu_data. Units that are not built yet are not instantiated,
-// and decode answers their instructions with illegal instruction.
+// over AXI in mvu_lsu_data.
 `include "mvu_assert.svh"
 
 module mvu_top
@@ -370,9 +369,5 @@ module mvu_top
   );
 
   assign idle_o = issue_mem_idle && seq_mem_idle && lsu_addr_idle && lsu_data_idle;
-
-  // Decode never sends an instruction to a unit that is not built
-  `MVU_ASSERT(NoDispatchToAbsentUnit,
-              (unit_disp_valid & ~UNITS_BUILT) == '0, clk_i, rst_ni)
 
 endmodule

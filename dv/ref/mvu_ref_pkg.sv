@@ -170,17 +170,6 @@ package mvu_ref_pkg;
     bit [1:0] vxrm;
     bit vxsat;
 
-    // Units and modes taken as built. A test of a unit that is not wired in
-    // yet sets these, so the model predicts real results and the test fails
-    // until the block answers them.
-    bit [NUM_UNITS-1:0] built = UNITS_BUILT;
-
-    // Fixed point in the integer ALU arrives with the multiply unit
-    bit fixed_point_built = UNITS_BUILT[UNIT_IMUL];
-
-    // Strided, indexed and segment accesses
-    bit mem_modes_built = MEM_MODES_BUILT;
-
     ref_page_t pages[bit [VPN_W-1:0]];
     byte unsigned mem[bit [PADDR_W-1:0]];
 
@@ -196,11 +185,6 @@ package mvu_ref_pkg;
       vstart = '0;
       vxrm = '0;
       vxsat = 1'b0;
-    endfunction
-
-    function bit unit_built(unit_e u);
-      if (u == UNIT_NONE) return 1'b1;
-      return built[int'(u)];
     endfunction
 
     // ------------------------------------------------------------------
@@ -881,25 +865,6 @@ package mvu_ref_pkg;
     endfunction
 
     // ------------------------------------------------------------------
-    // Not built yet. The block answers these legal instructions with illegal
-    // instruction today; delete an entry when its unit or mode lands.
-
-    function bit not_built(ref_insn_t d);
-      if (d.kind == KIND_VSET || d.kind == KIND_CSR) return 0;
-      if (!unit_built(d.unit)) return 1;
-
-      // fixed point in the integer ALU
-      if (d.fixed && d.unit == UNIT_IALU && !fixed_point_built) return 1;
-
-      // strided, indexed and segment accesses
-      if ((d.kind == KIND_LOAD || d.kind == KIND_STORE) && !mem_modes_built) begin
-        if (d.mop != MOP_UNIT) return 1;
-        if (d.umop != UMOP_WHOLE && d.nf != 3'd0) return 1;
-      end
-      return 0;
-    endfunction
-
-    // ------------------------------------------------------------------
     // Execution
 
     function ref_resp_t step(issue_req_t req);
@@ -912,13 +877,13 @@ package mvu_ref_pkg;
         KIND_VSET: resp = exec_vset(req);
         KIND_CSR:  resp = exec_csr(d, req);
         KIND_LOAD, KIND_STORE: begin
-          if (!legal_mem(d) || not_built(d)) return illegal(req);
+          if (!legal_mem(d)) return illegal(req);
           if (d.mop == MOP_UNIT && (d.umop == UMOP_WHOLE || d.nf == 3'd0))
             resp = exec_unit_stride(d, req);
           else resp = exec_mem(d, req);
         end
         default: begin
-          if (!legal_arith(d, req.frm) || not_built(d)) return illegal(req);
+          if (!legal_arith(d, req.frm)) return illegal(req);
           case (d.unit)
             UNIT_IALU: resp = exec_ialu(d, req);
             UNIT_IMUL: resp = exec_imul(d, req);

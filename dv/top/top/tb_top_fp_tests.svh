@@ -279,15 +279,8 @@
     fp_out_next += 64'(nregs * VLENB);
   endfunction
 
-  // The model takes the FMA and FP divide units as built, so these tests fail
-  // while the block answers illegal. +fp_units_as_designed leaves the model as
-  // the design declares, which checks the tests themselves against the
-  // illegal answers.
-  function automatic void fp_units_on();
-    if (!$test$plusargs("fp_units_as_designed")) begin
-      env.model.built[int'(UNIT_FMA)] = 1'b1;
-      env.model.built[int'(UNIT_FDIV)] = 1'b1;
-    end
+  // Result and operand areas from their start
+  function automatic void fp_areas_reset();
     fp_out_next = FP_OUT;
     fp_data_next = FP_DATA;
   endfunction
@@ -365,7 +358,7 @@
   // rounding mode
   task automatic test_fp_wfma_subnormal();
     prologue();
-    fp_units_on();
+    fp_areas_reset();
     for (bit [2:0] frm = 0; frm <= 4; frm++) begin
       bit [63:0] start;
       bit [63:0] addends = fp_alloc(256);
@@ -434,7 +427,7 @@
                          "vfclass.v"};
     int sews[3] = '{16, 32, 64};
     prologue();
-    fp_units_on();
+    fp_areas_reset();
     foreach (sews[s]) begin
       bit [63:0] snan = mvu_ref_fp_pkg::pack(1'b0, (1 << mvu_ref_fp_pkg::exp_bits(sews[s])) - 1,
                                              64'd1, sews[s]) | (~64'd0 << sews[s]);
@@ -465,7 +458,7 @@
   task automatic test_fp_div_hazard();
     bit [63:0] crossing = VA_HOLE + 64'h1000 - 64'd32;
     prologue();
-    fp_units_on();
+    fp_areas_reset();
     env.map(VA_HOLE, PA_DATA + 48'h8000);
     void'(fp_fill(64, FP_TAME));
     set_config(vlmax(64, 2), 64, 2);
@@ -527,7 +520,7 @@
   // Random FP instructions mixed with integer, memory and configuration work
   task automatic test_fp_random();
     prologue();
-    fp_units_on();
+    fp_areas_reset();
     random_map(1'b0);
     make_hot_bases(1'b0);
     void'(fp_fill(64, FP_MIX));
@@ -573,7 +566,7 @@
       kernel_text = " without bank conflicts";
     end
     prologue();
-    fp_units_on();
+    fp_areas_reset();
     quiet_world();
     void'(fp_fill(sew, FP_TAME));
     set_config(vlmax(sew, code), sew, code);

@@ -234,13 +234,6 @@
   // ------------------------------------------------------------------
   // Directed tests per kind
 
-  // The model predicts these accesses whatever the build, so the tests fail
-  // until decode takes them
-  function automatic void mem_prologue();
-    env.model.mem_modes_built = 1'b1;
-    prologue();
-  endfunction
-
   localparam int EEWS[4] = '{8, 16, 32, 64};
   localparam int CODES[7] = '{5, 6, 7, 0, 1, 2, 3};
 
@@ -259,7 +252,7 @@
   // vlse and vsse: zero, element-sized, negative, page-sized, odd and
   // misaligned strides at every EEW
   task automatic test_mem_strided();
-    mem_prologue();
+    prologue();
     random_map(1'b1);
     foreach (EEWS[e]) begin
       int eew = EEWS[e];
@@ -309,7 +302,7 @@
 
   // Every index EEW at every SEW, ordered and unordered, masked
   task automatic test_mem_indexed();
-    mem_prologue();
+    prologue();
     random_map(1'b1);
     map_index_pages();
     foreach (EEWS[i]) begin
@@ -455,7 +448,7 @@
   endfunction
 
   task automatic test_mem_segment();
-    mem_prologue();
+    prologue();
     random_map(1'b1);
     map_index_pages();
     for (int nf = 2; nf <= 8; nf++) begin
@@ -537,7 +530,7 @@
 
   task automatic test_mem_fault();
     bit [63:0] page = VA_HOLE + 64'h1000;
-    mem_prologue();
+    prologue();
     fault_map();
     map_index_pages();
 
@@ -585,7 +578,7 @@
   task automatic test_mem_resume();
     bit [63:0] page = VA_HOLE + 64'h1000;
     bit [63:0] values[$];
-    mem_prologue();
+    prologue();
     fault_map();
     map_index_pages();
 
@@ -639,7 +632,7 @@
   // element 5 trims vl, whichever field faults
   task automatic test_mem_ff();
     bit [63:0] page = VA_HOLE + 64'h1000;
-    mem_prologue();
+    prologue();
     fault_map();
 
     set_config(16, 16, 0);
@@ -727,7 +720,7 @@
   endtask
 
   task automatic test_mem_ordered();
-    mem_prologue();
+    prologue();
     map_index_pages();
     env.mem_lat_min = 20;
     env.mem_lat_max = 200;
@@ -770,7 +763,7 @@
 
   task automatic test_mem_vl0();
     bit [63:0] hole = VA_HOLE + 64'h1000 + 64'h40;
-    mem_prologue();
+    prologue();
     fault_map();
     map_index_pages();
     set_config(8, 64, 1);
@@ -802,7 +795,7 @@
   // whose reads wait behind a slow translation or full read ids
   task automatic test_mem_r3();
     bit [63:0] values[$];
-    mem_prologue();
+    prologue();
     map_index_pages();
     env.map(VA_ALIAS, PA_DATA + 48'(2 * 4096));
     env.mem_lat_min = 100;
@@ -840,7 +833,7 @@
   // still have to move their data
   task automatic test_mem_r4();
     bit [63:0] values[$];
-    mem_prologue();
+    prologue();
     map_index_pages();
     env.mem_lat_min = 60;
     env.mem_lat_max = 200;
@@ -868,7 +861,7 @@
   // S4: segment loads write their field groups out of order, and
   // consumers of each field follow right behind
   task automatic test_mem_s4();
-    mem_prologue();
+    prologue();
     env.mem_lat_min = 20;
     env.mem_lat_max = 200;
     for (int k = 0; k < 3; k++) begin
@@ -971,7 +964,7 @@
   endtask
 
   task automatic test_random_mem();
-    mem_prologue();
+    prologue();
     random_map(1'b1);
     map_index_pages();
     env.irq_per_10k = 30;
@@ -1135,7 +1128,7 @@
   task automatic test_mem_kill();
     bit [63:0]  values[$];
     prog_item_t setup[$];
-    mem_prologue();
+    prologue();
     map_index_pages();
     map_wide_pages();
     env.check_after_kill = 1'b1;
@@ -1180,7 +1173,7 @@
   task automatic test_mem_kill_fault();
     bit [63:0]  values[$];
     prog_item_t setup[$];
-    mem_prologue();
+    prologue();
     map_index_pages();
     map_wide_pages();
     env.check_after_kill = 1'b1;
@@ -1278,7 +1271,7 @@
     bit [63:0]  values[$];
     prog_item_t setup[$];
     int         delays[$] = '{3, 12, 30, 60, 100, 160};
-    mem_prologue();
+    prologue();
     map_index_pages();
     map_wide_pages();
     env.issue_at_release = 1'b1;
@@ -1319,7 +1312,7 @@
   // load that crosses onto the aliased page, and an ordered indexed store
   // that alternates between the two names
   task automatic test_mem_alias();
-    mem_prologue();
+    prologue();
     map_index_pages();
     env.map(VA_ALIAS, PA_DATA + 48'(2 * 4096));
     env.map(VA_ALIAS + 64'h1000, PA_DATA + 48'(3 * 4096));
@@ -1387,7 +1380,7 @@
   task automatic test_mem_rate();
     bit [63:0] values[$];
     bit        missed = 1'b0;
-    mem_prologue();
+    prologue();
     map_index_pages();
     quiet_world();
     env.mem_lat_min = 20;

@@ -156,14 +156,6 @@
     if ($test$plusargs("perm_check_each")) perm_check();
   endfunction
 
-  // The model takes the permutation unit as built, so these tests fail while
-  // the block answers illegal. +perm_as_designed leaves the model as the
-  // package declares, which checks the tests against the illegal answers.
-  function automatic void perm_on();
-    fp_units_on();
-    if (!$test$plusargs("perm_as_designed")) env.model.built[int'(UNIT_PERM)] = 1'b1;
-  endfunction
-
   // One register from a list of SEW-wide values, the rest of it random
   function automatic void perm_load(int vector_reg, int sew, bit [63:0] values[$]);
     bit [63:0] base = fp_alloc(VLENB);
@@ -332,7 +324,7 @@
 
   task automatic test_perm_red_smoke();
     prologue();
-    perm_on();
+    fp_areas_reset();
     set_config(16, 32, 0);
     perm_add(perm_named("vredsum.vs", 1, 8, 9));
     perm_add(perm_named("vredmaxu.vs", 2, 8, 9, '0, 1'b0));
@@ -351,7 +343,7 @@
 
   task automatic test_perm_move_smoke();
     prologue();
-    perm_on();
+    fp_areas_reset();
     set_config(8, 64, 0);
     env.add(op_vi("vand", F6_VAND, 14, 14, 5'd7));
     perm_add(perm_named("vslideup.vi", 1, 2, 0, 64'd3));
@@ -366,7 +358,7 @@
 
   task automatic test_perm_mask_smoke();
     prologue();
-    perm_on();
+    fp_areas_reset();
     set_config(vlmax(8, 0), 8, 0);
     perm_add(perm_named("vmand.mm", 1, 2, 3));
     perm_add(perm_named("vmxor.mm", 4, 5, 6));
@@ -392,7 +384,7 @@
     int sews[4] = '{8, 16, 32, 64};
     int codes[7] = '{5, 6, 7, 0, 1, 2, 3};
     prologue();
-    perm_on();
+    fp_areas_reset();
     foreach (sews[s]) begin
       foreach (codes[c]) begin
         for (int which = 0; which < 4; which++) begin
@@ -422,7 +414,7 @@
     int codes[5] = '{6, 0, 1, 2, 3};
     fp_mix_e mixes[2] = '{FP_TAME, FP_MIX};
     prologue();
-    perm_on();
+    fp_areas_reset();
     foreach (sews[s]) begin
       foreach (mixes[m]) begin
         void'(fp_fill(sews[s], mixes[m]));
@@ -453,7 +445,7 @@
     string names[6] = '{"vfredosum.vs", "vfredusum.vs", "vfredmin.vs", "vfredmax.vs",
                         "vfwredosum.vs", "vfwredusum.vs"};
     prologue();
-    perm_on();
+    fp_areas_reset();
     foreach (sews[s]) begin
       int sew = sews[s];
       int count = VLEN / sew;
@@ -526,7 +518,7 @@
     int sews[3] = '{16, 32, 64};
     int none[$];
     prologue();
-    perm_on();
+    fp_areas_reset();
     perm_mask_load(0, none);
     foreach (sews[s]) begin
       int sew = sews[s];
@@ -584,7 +576,7 @@
     int sews[4] = '{8, 16, 32, 64};
     int codes[5] = '{6, 0, 1, 2, 3};
     prologue();
-    perm_on();
+    fp_areas_reset();
     void'(fp_fill(64, FP_MIX));
     foreach (sews[s]) begin
       foreach (codes[c]) begin
@@ -616,7 +608,7 @@
     int sews[4] = '{8, 16, 32, 64};
     int codes[5] = '{6, 0, 1, 2, 3};
     prologue();
-    perm_on();
+    fp_areas_reset();
     foreach (sews[s]) begin
       foreach (codes[c]) begin
         for (int which = 0; which < 3; which++) begin
@@ -663,7 +655,7 @@
   // result ends exactly on the last group of vd
   task automatic test_perm_compress_full();
     prologue();
-    perm_on();
+    fp_areas_reset();
     set_config(512, 8, 3);
     perm_add(perm_named("vmxnor.mm", 3, 3, 3));
     perm_add(perm_named("vcompress.vm", 8, 16, 3));
@@ -675,7 +667,7 @@
   task automatic test_perm_mask();
     int configs[6][2] = '{'{8, 3}, '{8, 0}, '{16, 7}, '{32, 2}, '{64, 3}, '{16, 6}};
     prologue();
-    perm_on();
+    fp_areas_reset();
     foreach (configs[n]) begin
       int sew = configs[n][0];
       int code = configs[n][1];
@@ -719,7 +711,7 @@
     int sews[4] = '{8, 16, 32, 64};
     int codes[3] = '{5, 0, 3};
     prologue();
-    perm_on();
+    fp_areas_reset();
     void'(fp_fill(64, FP_MIX));
     foreach (sews[s]) begin
       foreach (codes[c]) begin
@@ -748,7 +740,7 @@
   // the instruction illegal, also at or above vl
   task automatic test_perm_vl0();
     prologue();
-    perm_on();
+    fp_areas_reset();
     for (int pass = 0; pass < 3; pass++) begin
       set_config(pass == 0 ? 0 : 4, 32, 1, 1'b0, 1'b0);
       foreach (perm_ops[k]) begin
@@ -790,7 +782,7 @@
   // sources behind them
   task automatic test_perm_chain();
     prologue();
-    perm_on();
+    fp_areas_reset();
     void'(fp_fill(64, FP_TAME));
     set_config(vlmax(64, 1), 64, 1);
 
@@ -846,7 +838,7 @@
 
   task automatic test_random_perm();
     prologue();
-    perm_on();
+    fp_areas_reset();
     random_map(1'b0);
     make_hot_bases(1'b0);
     void'(fp_fill(64, FP_MIX));
@@ -875,7 +867,7 @@
                          "vfadd to vfredusum at LMUL 8", "vadd to vslideup at LMUL 8"};
     string  metrics[4] = '{"redsum", "fredosum", "fredusum", "slideup"};
     prologue();
-    perm_on();
+    fp_areas_reset();
     quiet_world();
     void'(fp_fill(64, FP_TAME));
     set_config(vlmax(64, 3), 64, 3);

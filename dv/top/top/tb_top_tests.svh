@@ -1180,13 +1180,7 @@
   endfunction
 
   // ------------------------------------------------------------------
-  // Multiply, divide and fixed point. The model takes these units as built,
-  // so the tests fail while the block still answers them as illegal.
-
-  function automatic void assume_units_built();
-    env.model.built[UNIT_IMUL] = 1'b1;
-    env.model.fixed_point_built = 1'b1;
-  endfunction
+  // Multiply, divide and fixed point
 
   typedef struct {
     string    name;
@@ -1304,7 +1298,6 @@
     int sews[4] = '{8, 16, 32, 64};
     int codes[7] = '{5, 6, 7, 0, 1, 2, 3};
     prologue();
-    assume_units_built();
     foreach (sews[s]) begin
       foreach (codes[c]) begin
         int max;
@@ -1325,7 +1318,6 @@
     int sews[4] = '{8, 16, 32, 64};
     int delays[8] = '{0, 1, 2, 5, 12, 40, 100, 300};
     prologue();
-    assume_units_built();
     foreach (sews[s]) begin
       set_config(vlmax(sews[s], 3), sews[s], 3);
       load_specials();
@@ -1361,7 +1353,6 @@
     int sews[4] = '{8, 16, 32, 64};
     int codes[7] = '{5, 6, 7, 0, 1, 2, 3};
     prologue();
-    assume_units_built();
     foreach (sews[s]) begin
       foreach (codes[c]) begin
         int max;
@@ -1407,7 +1398,6 @@
     ops = mul_ops;
     foreach (fixed_ops[k]) ops.push_back(fixed_ops[k]);
     prologue();
-    assume_units_built();
     env.add(csrwi(CSR_VXSAT, 5'd0));
     set_config(0, 32, 1, 1'b0, 1'b0);
     foreach (ops[k]) begin
@@ -1434,7 +1424,6 @@
 
   task automatic test_random_units();
     prologue();
-    assume_units_built();
     random_map(1'b0);
     random_stream(1500, 1'b0, 1'b0, 1'b1);
     finish();
@@ -1442,7 +1431,6 @@
 
   task automatic test_random_units_fault();
     prologue();
-    assume_units_built();
     random_map(1'b1);
     env.irq_per_10k = 30;
     env.tlb_lat_max = 20;

@@ -1,10 +1,7 @@
 // mvu_issue with a stub sequencer, drivers, a response monitor and the tests
 module issue_bench
   import mvu_pkg::*;
-#(
-    parameter logic [NUM_UNITS-1:0] BuiltUnits = UNITS_BUILT,
-    parameter logic BuiltMemModes = MEM_MODES_BUILT
-) (
+(
     input logic clk,
     input logic rst_n
 );
@@ -22,10 +19,6 @@ module issue_bench
   localparam logic [31:0] CsrrVstart = 32'h00802673;  // csrr a2,vstart
   localparam logic [31:0] CsrrVl = 32'hc2002673;  // csrr a2,vl
   localparam logic [31:0] Vle32ff = 32'h03056407;  // vle32ff.v v8,(a0)
-  localparam logic [31:0] VfaddVv = 32'h022190d7;  // vfadd.vv v1,v2,v3
-  localparam logic [31:0] VmulVv = 32'h9621a0d7;  // vmul.vv v1,v2,v3
-  localparam logic [31:0] VredsumVs = 32'h0221a0d7;  // vredsum.vs v1,v2,v3
-  localparam logic [31:0] VfmergeVfm = 32'h5c455157;  // vfmerge.vfm v2,v4,fa0,v0
   localparam logic [31:0] Illegal = 32'hffffffff;
   localparam int unsigned CsrwVstart = 32'h00829073;  // csrw vstart,t0
   localparam int unsigned Vsetvl = 32'h803170d7;  // vsetvl ra,sp,gp
@@ -46,10 +39,7 @@ module issue_bench
   logic lsu_kill_busy;
   logic mem_idle;
 
-  mvu_issue #(
-      .BuiltUnits   (BuiltUnits),
-      .BuiltMemModes(BuiltMemModes)
-  ) dut (
+  mvu_issue dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
       .issue_valid_i  (issue_valid),
@@ -641,33 +631,6 @@ module issue_bench
     $display("widen_overlap: %0d cases", count);
   endtask
 
-  // Instructions of units that are not built trap after a full decode
-  task automatic test_unbuilt();
-    resp_t r;
-    set_vtype(64'h10, 64'd8);
-    run_and_check(VaddVv, '0, '0, 1'b0, r);
-    // Each instruction traps exactly when its unit is left out of the build
-    run_and_check(VfaddVv, '0, '0, !UNITS_BUILT[UNIT_FMA], r);
-    if (r.trap) begin
-      if (r.cause != CAUSE_ILLEGAL_INSN || r.tval != XLEN'(VfaddVv)) fail("unbuilt trap fields");
-      pulse_kill();
-      wait_kill_done();
-    end
-    run_and_check(VmulVv, '0, '0, !UNITS_BUILT[UNIT_IMUL], r);
-    if (r.trap) begin
-      pulse_kill();
-      wait_kill_done();
-    end
-    run_and_check(VredsumVs, '0, '0, !UNITS_BUILT[UNIT_PERM], r);
-    if (r.trap) begin
-      if (r.cause != CAUSE_ILLEGAL_INSN || r.tval != XLEN'(VredsumVs)) fail("unbuilt trap fields");
-      pulse_kill();
-      wait_kill_done();
-    end
-    run_and_check(VfmergeVfm, 64'hffffffff_3f800000, '0, 1'b0, r);
-    run_and_check(Vle32, 64'h1000, '0, 1'b0, r);
-  endtask
-
   function automatic behavior_t behavior(input int complete_delay, input int prepass_delay,
                                          input int moved_delay, input pp_kind_e kind,
                                          input int elem);
@@ -992,7 +955,6 @@ module issue_bench
     unique case (name)
       "decode": test_decode();
       "widen_overlap": test_widen_overlap();
-      "unbuilt": test_unbuilt();
       "kill": test_kill();
       "kill_cycle": test_kill_cycle();
       "trap_hold": test_trap_hold();

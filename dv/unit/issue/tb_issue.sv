@@ -1,8 +1,6 @@
 // Unit testbench of mvu_issue
 module tb_issue;
 
-  import mvu_pkg::*;
-
   logic clk;
   logic rst_n;
   string test_name;
@@ -11,18 +9,7 @@ module tb_issue;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
-  // Every unit built for the legality tests, the shipped set for the others
-  issue_bench #(
-      .BuiltUnits   ('1),
-      .BuiltMemModes(1'b1)
-  ) all_units (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-
-  issue_bench #(
-      .BuiltUnits(UNITS_BUILT)
-  ) shipped (
+  issue_bench bench (
       .clk  (clk),
       .rst_n(rst_n)
   );
@@ -31,10 +18,7 @@ module tb_issue;
   initial begin
     repeat (400000) @(posedge clk);
     $display("TEST FAILED: watchdog");
-    $display("all units:");
-    all_units.dump_state();
-    $display("shipped units:");
-    shipped.dump_state();
+    bench.dump_state();
     $fatal(1);
   end
 
@@ -42,9 +26,8 @@ module tb_issue;
     rst_n = 1'b0;
     repeat (cycles) begin
       @(negedge clk);
-      if (all_units.issue_ready || all_units.resp_valid || all_units.disp_valid ||
-          all_units.kill_done) begin
-        all_units.fail("ready or valid high in reset");
+      if (bench.issue_ready || bench.resp_valid || bench.disp_valid || bench.kill_done) begin
+        bench.fail("ready or valid high in reset");
       end
     end
     rst_n = 1'b1;
@@ -63,26 +46,22 @@ module tb_issue;
 
     // Seeds above 1 add backpressure on dispatch and responses
     if (seed > 1) begin
-      all_units.dispatch_percent = 60;
-      all_units.ready_percent = 60;
-      shipped.dispatch_percent = 60;
-      shipped.ready_percent = 60;
+      bench.dispatch_percent = 60;
+      bench.ready_percent = 60;
     end
 
-    if (test_name == "unbuilt") begin
-      shipped.test_unbuilt();
-    end else if (test_name == "reset") begin
-      all_units.run(test_name);
+    if (test_name == "reset") begin
+      bench.run(test_name);
       repeat (3) @(negedge clk);
       reset_pulse(4);
-      all_units.clear();
-      all_units.run("ff_trim");
+      bench.clear();
+      bench.run("ff_trim");
     end else begin
-      all_units.run(test_name);
+      bench.run(test_name);
     end
 
     repeat (20) @(negedge clk);
-    if (all_units.errors == 0 && shipped.errors == 0) begin
+    if (bench.errors == 0) begin
       $display("TEST PASSED");
       $finish;
     end else begin

@@ -1215,8 +1215,6 @@ module tb_perm;
     foreach (op_table[k]) op_count.push_back(0);
 
     model = new();
-    model.built = '1;
-    model.fixed_point_built = 1'b1;
     if (test_name == "compress") begin
       add_compress_cases();
       num_insns = directed.size();

@@ -325,27 +325,12 @@ module tb_ref;
     expect_illegal("vfmv.v.f frm 5", opv(6'b010111, 1, 5'd0, 5'd1, FVF, 5'd4), 0, 3'd5);
     expect_illegal("vfmv.v.f frm 7", opv(6'b010111, 1, 5'd0, 5'd1, FVF, 5'd4), 0, 3'd7);
 
-    // Legal, but the unit or mode is not built yet
-    if (!model.unit_built(UNIT_IALU) || !model.unit_built(UNIT_LSU)) fail("main path units");
-    if (model.unit_built(UNIT_FMA) != UNITS_BUILT[UNIT_FMA]) fail("unit_built(FMA)");
-    if (!UNITS_BUILT[UNIT_FMA]) expect_illegal("vfadd", opv(6'b000000, 1, 5'd2, 5'd4, FVV, 5'd6));
-    if (!UNITS_BUILT[UNIT_IMUL]) expect_illegal("vmul", opv(6'b100101, 1, 5'd2, 5'd4, MVV, 5'd6));
-    if (!UNITS_BUILT[UNIT_PERM])
-      expect_illegal("vmv.x.s", opv(6'b010000, 1, 5'd2, 5'd0, MVV, 5'd6));
-    if (!UNITS_BUILT[UNIT_IMUL])
-      expect_illegal("vsadd fixed point", opv(6'b100001, 1, 5'd2, 5'd4, IVV, 5'd6));
-    if (!MEM_MODES_BUILT) begin
-      expect_illegal("vlse8 strided", vload(3'd0, 5'd4, 1, 5'd11, 3'd0, 2'd2));
-      expect_illegal("vluxei8 indexed", vload(3'd0, 5'd4, 1, 5'd2, 3'd0, 2'd1));
-      expect_illegal("vlseg2e8", vload(3'd0, 5'd4, 1, 5'd0, 3'd1));
-    end
+    // Legality without execution
     begin
       ref_insn_t d = model.decode(opv(6'b100001, 1, 5'd2, 5'd4, IVV, 5'd6));
-      if (!model.legal_arith(d, 3'd0) || model.not_built(d) != !UNITS_BUILT[UNIT_IMUL])
-        fail("vsadd must be legal, and built exactly when the multiplier is");
+      if (!model.legal_arith(d, 3'd0)) fail("vsadd must be legal");
       d = model.decode(vload(3'd0, 5'd4, 1, 5'd0, 3'd1));
-      if (!model.legal_mem(d) || model.not_built(d) != !MEM_MODES_BUILT)
-        fail("vlseg2e8 must be legal, and built exactly when the memory modes are");
+      if (!model.legal_mem(d)) fail("vlseg2e8 must be legal");
       d = model.decode(vload(3'd0, 5'd28, 1, 5'd0, 3'd7));
       if (model.legal_mem(d)) fail("vlseg8e8 from v28 runs past v31");
     end
@@ -796,7 +781,6 @@ module tb_ref;
 
   task automatic test_imul();
     ref_resp_t resp;
-    model.built = '1;
 
     set_vtype(E8, M1, 64);
     fill(2, 64, 8, 0, 1);
@@ -928,10 +912,6 @@ module tb_ref;
     resp = run(opv(6'b100001, 1, 5'd2, 5'd3, MVV, 5'd4));
     expect_retire("vdiv vl 0", resp, 0);
     expect_value("vdiv vl 0 writes nothing", 64'(model.vreg[4] == {VLEN{1'b1}}), 1);
-
-    // Not built in this build unless the test says so
-    model.built = UNITS_BUILT;
-    if (!UNITS_BUILT[UNIT_IMUL]) expect_illegal("vmul not built", opv(6'b100101, 1, 5'd2, 5'd3, MVV, 5'd4));
   endtask
 
   // ------------------------------------------------------------------
@@ -945,8 +925,6 @@ module tb_ref;
     bit [7:0] asub[4] = '{8'h81, 8'h80, 8'h80, 8'h81};
     bit [7:0] ssrl[4] = '{8'h10, 8'h10, 8'h0f, 8'h0f};
     bit [7:0] smul[4] = '{8'h29, 8'h28, 8'h28, 8'h29};
-    model.built = '1;
-    model.fixed_point_built = 1'b1;
 
     // Saturating add and subtract at both ends
     set_vtype(E8, M1, 4);
@@ -1071,13 +1049,6 @@ module tb_ref;
     resp = run(opv(6'b100001, 1, 5'd1, 5'd10, IVX, 5'd2), 64'hffff_ffff_ffff_ffff);
     expect_elem("vsadd.vx e64 low", 2, 0, 64, 64'h8000_0000_0000_0000);
     expect_value("vsadd.vx e64 vxsat", 64'(resp.vxsat), 1);
-
-    // Fixed point stays illegal where the build does not have it
-    model.fixed_point_built = 1'b0;
-    expect_illegal("vsadd not built", opv(6'b100001, 1, 5'd2, 5'd4, IVV, 5'd6));
-    expect_illegal("vnclip not built", opv(6'b101111, 1, 5'd16, 5'd4, IVI, 5'd20));
-    resp = run(opv(6'b100111, 1, 5'd1, 5'd1, IVV, 5'd2));
-    expect_retire("vsmul is the multiplier's", resp, 2);
   endtask
 
   // ------------------------------------------------------------------
@@ -1086,7 +1057,6 @@ module tb_ref;
 
   task automatic test_fp();
     ref_resp_t resp;
-    model.built = '1;
 
     set_vtype(E32, M1, 4);
     fill(2, 16, 32, 32'h3f80_0000, 0);
@@ -1229,13 +1199,6 @@ module tb_ref;
 
     if (!$value$plusargs("replay=%s", replay_path)) fail("+replay=<file> is required");
     if (!$value$plusargs("image=%s", image_path)) fail("+image=<file> is required");
-    model.built = UNITS_BUILT;
-    model.built[UNIT_IMUL] = 1'b1;
-    model.built[UNIT_FMA] = 1'b1;
-    model.built[UNIT_FDIV] = 1'b1;
-    model.built[UNIT_PERM] = 1'b1;
-    model.fixed_point_built = 1'b1;
-    model.mem_modes_built = 1'b1;
     for (int k = 0; k < 4; k++)
       model.map_page(64'h8000_0000 + 64'(k * (1 << 21)), 48'h8000_0000 + 48'(k * (1 << 21)),
                      1'b1, TLB_OK);

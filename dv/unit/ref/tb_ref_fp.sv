@@ -62,8 +62,7 @@ module tb_ref_fp;
     endcase
   endfunction
 
-  // Every unit and mode is taken as built, so the model computes what Spike
-  // computed even for instructions the block still answers as illegal
+  // Spike replay
   task automatic run_spike(string path);
     mvu_ref_pkg::mvu_ref model = new();
     int fd = $fopen(path, "r");
@@ -78,8 +77,6 @@ module tb_ref_fp;
       $display("TEST FAILED: cannot open replay %s", path);
       $fatal(1);
     end
-    model.built = '1;
-    model.fixed_point_built = 1'b1;
     for (int k = 0; k < 4; k++)
       model.map_page(64'h8000_0000 + 64'(k) * 64'h20_0000,
                      PADDR_W'(48'h8000_0000) + PADDR_W'(k * 32'h20_0000), 1'b1, TLB_OK);

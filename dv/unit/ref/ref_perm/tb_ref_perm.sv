@@ -68,7 +68,6 @@ module tb_ref_perm;
   // element-order model gives another value
   task automatic test_tree();
     bit [63:0] e[$];
-    model.built[UNIT_PERM] = 1'b1;
 
     // W 64, vl 10: a1 = e1 + e5 = 2 joins 2^53 in one add
     e = '{64'h4340_0000_0000_0000, 64'h3ff0_0000_0000_0000, 0, 0, 0, 64'h3ff0_0000_0000_0000,
@@ -105,19 +104,7 @@ module tb_ref_perm;
     check_sum("vfredusum vl 0", VFREDUSUM, 32, 0, e, 64'h7f80_0001, 3'd0, 64'd0, 5'd0);
   endtask
 
-  // The shipped package builds no permutation unit yet; the model must then
-  // answer every permutation instruction with illegal instruction
-  task automatic test_unbuilt();
-    ref_resp_t resp;
-    model.built = UNITS_BUILT;
-    set_vtype(32, 3'd0, 4);
-    resp = run(opv(6'b000000, 1'b1, 5'd8, 5'd2, MVV, 5'd1));
-    if (resp.trap != !UNITS_BUILT[UNIT_PERM])
-      fail($sformatf("vredsum trap %0d with UNIT_PERM built %0d", resp.trap,
-                     UNITS_BUILT[UNIT_PERM]));
-  endtask
-
-  // Spike replay with the permutation unit taken as built
+  // Spike replay
   task automatic test_spike();
     string replay_path;
     string image_path;
@@ -131,8 +118,6 @@ module tb_ref_perm;
 
     if (!$value$plusargs("replay=%s", replay_path)) fail("+replay=<file> is required");
     if (!$value$plusargs("image=%s", image_path)) fail("+image=<file> is required");
-    model.built = '1;
-    model.fixed_point_built = 1'b1;
     for (int k = 0; k < 4; k++)
       model.map_page(64'h8000_0000 + 64'(k * (1 << 21)), 48'h8000_0000 + 48'(k * (1 << 21)),
                      1'b1, TLB_OK);
@@ -209,7 +194,6 @@ module tb_ref_perm;
     model = new();
     case (test_name)
       "tree": test_tree();
-      "unbuilt": test_unbuilt();
       "spike": test_spike();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
