@@ -22,7 +22,7 @@ counterexample. Each decision is a boolean constant at the top of its model.
 Message model (commit_kill.m)
 -----------------------------
 
-The core issues four instructions, each an integer instruction, a memory
+The core issues three instructions, each an integer instruction, a memory
 instruction, a vector CSR instruction (vset* or Zicsr) or an illegal
 instruction. It takes responses when it likes, which is the backpressure, and
 kills once for an interrupt at any point and once after every trap response it
@@ -38,6 +38,14 @@ translation. The data phase moves one element per page once that page has
 cleared, under the commit rule. When the program has ended and the block is
 empty the model starts again, so a state with no way forward is reported as a
 deadlock.
+
+The kill is registered as in the block. The core's kill sets a flag, and the
+flush follows as a step of its own, decided from the state at that step. In
+between, the block may take any of its steps and the core may take responses.
+That is more than the one ``kill_i`` cycle the block has, so the model checks
+a superset of what the block can do there. A faulted slot that has seen a
+flush is no longer the commit pointer or a dispatch hold, as with ``killed``
+in mvu_seq, and it may go on moving the elements below its fault.
 
 The model asserts that:
 
@@ -71,10 +79,10 @@ interface specification and nothing more:
   response arrives one or more cycles later,
 * the commit pointer and its committed bit are registers in mvu_seq, set from
   ``prepass_valid`` and ``moved_valid``,
-* the flush is computed in the kill cycle from registered state. The models
-  were written when ``kill_i`` acted directly. The block now registers it,
-  so the models' kill cycle is the block's flush cycle, the cycle after
-  ``kill_i``, and the models have not been run again since,
+* ``kill_i`` is registered, and the flush is computed in the next cycle, the
+  flush cycle, from registered state,
+* no load makes its first register write and no store is granted its first
+  burst in the flush cycle, whatever the flush holds,
 * a load issues a read for a cleared page when it is committed or is the
   pointer, and only when no older store still has writes without a response,
 * the reorder buffer writes the register file in program and element order,
@@ -93,7 +101,11 @@ moved nothing.
 Results
 -------
 
-Both models pass with every decision on. The runs used two threads on a shared machine, so the times vary by about a third.
+Both models pass with every decision on, with the registered kill, the
+faulted slot released from the pointer at its flush and no first move in the
+flush cycle. The table gives the run of ``make model`` with rumur 2025.02.02,
+two threads and the C compiled with ``-O2 -mcx16``, on a shared and heavily
+loaded machine, so the times vary by a third or more.
 
 .. list-table::
    :header-rows: 1
@@ -104,15 +116,23 @@ Both models pass with every decision on. The runs used two threads on a shared m
      - Rules fired
      - Time
    * - commit_kill
-     - 4 instructions, queue 2, 3 slots, 2 pages, 2 TLB requests
-     - 1,037,092
-     - 3,188,953
-     - 44 s
+     - 3 instructions, queue 2, 3 slots, 2 pages, 2 TLB requests
+     - 106,674
+     - 315,407
+     - 23 s
    * - memory_path
      - 3 instructions, 2 elements, 2 TLB requests, 2 write bursts
-     - 41,195
-     - 317,286
-     - 18 s
+     - 57,532
+     - 401,583
+     - 119 s
+
+The message model ran four instructions before the kill was registered. With
+the registered kill and the released faulted slot, four instructions gave
+1,668,034 states and passed in 259 s. A later run of the same size, with only
+the core's steps allowed between ``kill_i`` and the flush, went past the
+five-minute limit on the loaded machine, so the program is now three
+instructions long. A run with four instructions and two slots passed with
+1,009,038 states in 321 s on one thread, also past the limit.
 
 What is left out
 ----------------
@@ -125,8 +145,15 @@ interrupt, ``idle_o``, reset in mid-traffic, and the burst splitting at 4 KiB.
 Queue, slot and TLB sizes are smaller than in the block (issue queue 8, slots
 8, four TLB requests), and the pipeline model starts with its instructions
 already in slots, since decode and issue are covered by the message model.
+The message model's programs are three instructions long, so it never has a
+trap with three younger instructions behind it, or all three slots and the
+queue filled at a kill.
 Liveness is checked as "always reachable", which rumur supports. It does not
 prove that kill done comes under every schedule of the inputs.
+
+The pipeline model keeps a faulted load or store as the commit pointer after
+its flush. Nothing is decoded after kill done in that model, so the release of
+the pointer at the flush is checked by the message model alone.
 
 Decisions
 ---------
@@ -174,13 +201,13 @@ specification.
    * - D5
      - The move is the cycle the valid of the first write burst (AW) or of
        the first register-file write of a load group is raised, not its
-       handshake. mvu_lsu_data raises neither for a slot in ``flush_o`` of
-       the same cycle. In the RTL a store's move is the grant of its first
-       burst, one cycle before AWVALID shows at the port, because the AW
-       channel leaves a register.
+       handshake. mvu_lsu_data raises neither in the flush cycle, for any
+       slot. In the RTL a store's move is the grant of its first burst, one
+       cycle before AWVALID shows at the port, because the AW channel leaves
+       a register.
      - A valid cannot be dropped before its handshake, so the action is
-       irreversible from the cycle it is raised. Acting on the flush one cycle
-       late lets a flushed store write memory.
+       irreversible from the cycle it is raised. A first move in the flush
+       cycle lets a store that the same flush removes write memory.
    * - D6
      - A store waits for every older overlapping load that has not received
        all its data, whether or not that load has issued its reads.
@@ -218,31 +245,38 @@ element 0 and page 1 the rest.
        kill done. Repeat with a second ``vle64.v v16,(a1)`` instead of the
        vsetvli, also faulting: exactly one trap.
    * - D2
-     - ``vle64.v v8,(a0)`` faulting on element 0, then ``vadd.vv v4,v5,v6``
-       decoded before the fault. The load's slot is freed after its trap
-       response, the vadd dispatches, writes v4 and retires.
+     - ``vle64.v v8,(a0)`` faulting on element 0, then ``vsetvli`` (or
+       ``vadd.vv v4,v5,v6``) decoded before the fault. The load's slot is
+       freed after its trap response, and the younger instruction retires
+       before the kill.
      - Same sequence with the core delaying its kill by 20 cycles after the
        trap response. Expect v4 unchanged and no response for the vadd. Also
        with ``vsetvli`` in place of the vadd.
    * - D3
      - ``vle64.v v8,(a0)`` with both TLB requests out and page 0 faulting.
-       The core kills after the trap, kill done comes, and the answer to the
-       page 1 request arrives with nobody waiting for it.
+       The core kills (for the trap, or for an interrupt while the pre-pass
+       runs), kill done comes, and the answer to the page 1 request arrives
+       with nobody waiting for it.
      - Same sequence with a TLB latency of 30 cycles for page 1, followed
        after kill done by ``vle64.v v16,(a2)`` on mapped pages. Expect
        ``kill_done_o`` after the page 1 answer and v16 loaded from a2.
    * - D4
-     - ``vse64.v v8,(a0)`` with page 1 slow. The first burst is raised for
-       page 0, and ``kill_i`` comes in the next cycle. The store is flushed
-       after writing memory.
-     - Same sequence with a kill in each of the first four cycles after the
-       first AWVALID. Expect the store to respond (retire, or trap when page
-       1 faults) before kill done and memory to hold v8 below the fault.
+     - ``vse64.v v8,(a0)`` with page 1 slow. The first burst for page 0 is
+       granted in the ``kill_i`` cycle, the move reaches mvu_seq a cycle
+       late, and the flush in the next cycle removes a store that has
+       written memory.
+     - Same sequence with ``kill_i`` in the grant cycle (the cycle before the
+       first AWVALID) and in each of the next four cycles. Expect the store
+       to respond (retire, or trap when page 1 faults) before kill done and
+       memory to hold v8 below the fault.
    * - D5
-     - As D4 with ``kill_i`` in the cycle the first burst would be raised.
-       The store is flushed and still writes page 0.
-     - Kill in every cycle from the page 0 TLB answer to the first AWVALID.
-       Expect either no AW at all and no response, or the D4 result.
+     - ``vse64.v v8,(a0)`` whose page 0 TLB answer comes in the ``kill_i``
+       cycle. In the flush cycle the store is the uncommitted pointer and is
+       flushed, and its first burst is granted in that same cycle.
+     - ``kill_i`` in every cycle from the page 0 TLB answer to the first
+       AWVALID. With ``kill_i`` in cycle t, expect no AW at all and no
+       response when the first AWVALID would have come in t + 2 or later,
+       and the D4 result otherwise.
    * - D6
      - ``vse64.v v8,(a0)``, ``vle64.v v16,(a0)``, ``vse64.v v24,(a0)``. The
        load waits for the first store's write responses, the second store

@@ -1,7 +1,7 @@
 -- Matera-VPU commit, trap, kill and response protocol, message level
 
 const
-  PROGRAM_LENGTH: 4;
+  PROGRAM_LENGTH: 3;
   QUEUE_DEPTH: 2;
   SLOTS: 3;
   PAGES: 2;
@@ -78,6 +78,7 @@ var
   resp_tag: tag_t;
   resp_trap: boolean;
   hold: boolean;
+  kill_q: boolean;
   killing: boolean;
   running_csr: count_t;
   arch_csr: count_t;
@@ -96,13 +97,21 @@ begin
   return slots[t].valid & slots[t].tag < tag;
 end;
 
+-- A faulted slot that has seen a kill is neither the pointer nor a hold, and it
+-- may still be moving the elements below its fault
+function open_prepass(s: slot_t): boolean;
+begin
+  return slots[s].valid & slots[s].is_mem & slots[s].prepass != PP_CLEAR
+    & !(slots[s].prepass = PP_FAULT & slots[s].kill_seen);
+end;
+
 function commit_pointer(): slot_ref_t;
 var
   best: slot_ref_t;
 begin
   best := SLOTS;
   for s: slot_t do
-    if slots[s].valid & slots[s].is_mem & slots[s].prepass != PP_CLEAR then
+    if open_prepass(s) then
       if best = SLOTS then
         best := s;
       elsif slots[s].tag < slots[best].tag then
@@ -124,7 +133,7 @@ end;
 function older_mem_clear(tag: tag_t): boolean;
 begin
   return forall t: slot_t do
-    !(older_slot(t, tag) & slots[t].is_mem & slots[t].prepass != PP_CLEAR)
+    !(older_slot(t, tag) & open_prepass(t))
   end;
 end;
 
@@ -136,7 +145,7 @@ begin
   if !older_mem_clear(slots[s].tag) then
     return false;
   end;
-  if !slots[s].is_mem | slots[s].prepass = PP_CLEAR then
+  if !open_prepass(s) then
     return true;
   end;
   return p = s & pointer_committed(p);
@@ -144,7 +153,7 @@ end;
 
 function faulted_slot(): boolean;
 begin
-  return exists s: slot_t do slots[s].valid & slots[s].prepass = PP_FAULT end;
+  return exists s: slot_t do open_prepass(s) & slots[s].prepass = PP_FAULT end;
 end;
 
 function oldest_waiting(): count_t;
@@ -250,7 +259,8 @@ begin
   undefine retire_table[table_count];
 end;
 
--- Kill: issue, seq and lsu_addr see kill_i in the same cycle
+-- Flush: issue and seq act on the registered kill, from the state that the
+-- kill_i cycle left
 procedure kill_block();
 var
   p: slot_ref_t;
@@ -341,6 +351,7 @@ ruleset with_issue: boolean do
     end;
     core_owes_kill := false;
     core_killing := true;
+    kill_q := true;
 
     -- An issue transfer in the kill cycle is taken and then discarded
     if with_issue then
@@ -349,9 +360,17 @@ ruleset with_issue: boolean do
       program[accepted].wrote := false;
       accepted := accepted + 1;
     end;
-
-    kill_block();
   end;
+end;
+
+-- Everything the block does in the kill_i cycle stands, so the block may take
+-- any of its steps between kill_i and the flush
+rule "flush"
+  kill_q
+==>
+begin
+  kill_q := false;
+  kill_block();
 end;
 
 rule "core takes response"
@@ -488,8 +507,8 @@ end;
 rule "kill done"
   killing & table_count = 0 & !resp_valid
   & forall i: tlb_index_t do
-      i >= tlb_count | (tlb[i].owner != OWNER_FLUSHED
-                        & (!KILL_WAITS_FOR_STOPPED | tlb[i].owner != OWNER_STOPPED))
+      i >= tlb_count | (!KILL_WAITS_FOR_STOPPED & tlb[i].owner != OWNER_FLUSHED
+                        & tlb[i].owner != OWNER_LIVE)
     end
 ==>
 begin
@@ -645,6 +664,7 @@ begin
   undefine resp_tag;
   undefine resp_trap;
   hold := false;
+  kill_q := false;
   killing := false;
   running_csr := 0;
   arch_csr := 0;
@@ -659,8 +679,7 @@ end;
 
 invariant "at most one pointer is committed by a move"
   forall s: slot_t do
-    !(slots[s].valid & slots[s].moved > 0 & slots[s].prepass != PP_CLEAR)
-    | commit_pointer() = s
+    !(open_prepass(s) & slots[s].moved > 0) | commit_pointer() = s
   end;
 
 liveness "kill done comes" !core_killing;

@@ -9,7 +9,7 @@ const
 
   -- Decisions, each set false in a variant that must fail
   MOVED_SAME_CYCLE: true;
-  MOVES_SEE_FLUSH: true;
+  FIRST_MOVE_HELD_IN_FLUSH: true;
   STORE_WAITS_FOR_UNSENT_LOADS: true;
 
 type
@@ -64,6 +64,7 @@ type
     writes: array[write_index_t] of write_t;
     write_count: write_count_t;
     memory: array[element_t] of value_t;
+    kill_q: boolean;
     killing: boolean;
     core_owes_kill: boolean;
     core_trapped: boolean;
@@ -252,7 +253,7 @@ end;
 
 function quiet(var q: state_t): boolean;
 begin
-  return !q.killing & !q.core_owes_kill & q.tlb_count = 0 & q.write_count = 0
+  return !q.kill_q & !q.killing & !q.core_owes_kill & q.tlb_count = 0 & q.write_count = 0
     & !orphan_reads(q)
     & forall i: index_t do
         !q.insn[i].live | (q.insn[i].answer != NO_ANSWER & data_finished(q, i))
@@ -285,6 +286,7 @@ begin
   for e: element_t do
     q.memory[e] := 0;
   end;
+  q.kill_q := false;
   q.killing := false;
   q.core_owes_kill := false;
   q.core_trapped := false;
@@ -306,7 +308,7 @@ end;
 ruleset kill: boolean; ready: boolean; tlb_answer: tlb_answer_t;
         read_pick: pick_t; write_back: boolean do
   rule "cycle"
-    (!kill | (!s.killing & (s.core_owes_kill | s.interrupts < INTERRUPTS)))
+    (!kill | (!s.kill_q & !s.killing & (s.core_owes_kill | s.interrupts < INTERRUPTS)))
     & (!ready | response_ready(s))
     & (tlb_answer = TLB_NONE | s.tlb_count > 0)
     & (read_pick = INSTRUCTIONS * ELEMENTS
@@ -338,10 +340,10 @@ ruleset kill: boolean; ready: boolean; tlb_answer: tlb_answer_t;
       end;
     end;
 
-    -- Kill: flush from registered state
+    -- Flush in the cycle after kill_i, from registered state
     for j: index_t do
       flush[j] := false;
-      if kill & p != INSTRUCTIONS & q.insn[j].live then
+      if q.kill_q & p != INSTRUCTIONS & q.insn[j].live then
         flush[j] := j > p | (j = p & !pointer_committed(q, p));
       end;
       if flush[j] then
@@ -363,6 +365,10 @@ ruleset kill: boolean; ready: boolean; tlb_answer: tlb_answer_t;
         n.interrupts := q.interrupts + 1;
       end;
       n.core_owes_kill := false;
+      n.kill_q := true;
+    end;
+    if q.kill_q then
+      n.kill_q := false;
       n.killing := true;
     end;
 
@@ -373,7 +379,7 @@ ruleset kill: boolean; ready: boolean; tlb_answer: tlb_answer_t;
       if is_mem(q, i) & q.insn[i].prepass = PP_FAULT then
         n.insn[i].answer := TRAPPED;
         n.core_trapped := true;
-        if !q.killing & !kill then
+        if !q.killing & !q.kill_q & !kill then
           n.core_owes_kill := true;
         end;
       else
@@ -472,7 +478,7 @@ ruleset kill: boolean; ready: boolean; tlb_answer: tlb_answer_t;
            & q.insn[j].element[f] != E_DONE then
           done := true;
           if q.insn[j].element[f] = E_DATA & may_move(q, j, f)
-             & (!MOVES_SEE_FLUSH | !flush[j]) then
+             & (!FIRST_MOVE_HELD_IN_FLUSH | !q.kill_q | moved_any(q, j)) then
             assert older_clear(q, j) | (pointer(q) = j & f < q.insn[j].cleared)
               "load wrote below an uncleared pre-pass";
             assert q.insn[j].data[f] = expected(q, j, f) "load saw the wrong store";
@@ -490,7 +496,7 @@ ruleset kill: boolean; ready: boolean; tlb_answer: tlb_answer_t;
         if !done & q.insn[j].kind = STORE & q.insn[j].live & f < limit(q, j)
            & q.insn[j].element[f] = E_IDLE then
           done := true;
-          if may_move(q, j, f) & (!MOVES_SEE_FLUSH | !flush[j])
+          if may_move(q, j, f) & (!FIRST_MOVE_HELD_IN_FLUSH | !q.kill_q | moved_any(q, j))
              & write_allowed(q, j) & q.write_count < WRITE_DEPTH then
             assert older_clear(q, j) | (pointer(q) = j & f < q.insn[j].cleared)
               "store wrote below an uncleared pre-pass";
