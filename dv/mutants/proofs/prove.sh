@@ -13,9 +13,16 @@ for id in $ids; do
   dir=$work/$id
   rm -rf "$dir"; mkdir -p "$dir"
 
-  # Mutated copy of the one file, applied as dv/mutants/run.sh does
+  # Mutated copy of the one file, applied as dv/mutants/run.sh does: a line
+  # that moved keeps its mutant at the nearest line with the same text
   cp "$root/$file" "$dir/mutant.sv"
-  [ "$(sed -n "${line}p" "$dir/mutant.sv" | sed 's/^\s*//')" = "$old" ] || { echo "$id GONE"; bad=1; continue; }
+  if [ "$(sed -n "${line}p" "$dir/mutant.sv" | sed 's/^\s*//')" != "$old" ]; then
+    found=$(grep -n -x -F -e "$old" <(sed 's/^\s*//' "$dir/mutant.sv") | cut -d: -f1 |
+      awk -v at="$line" '{ d = $1 - at; if (d < 0) d = -d; if (best == "" || d < bestd) { best = $1; bestd = d } } END { print best }')
+    [ -n "$found" ] || { echo "$id GONE (line $file:$line changed)"; bad=1; continue; }
+    echo "$id: line $file:$line moved to $found"
+    line=$found
+  fi
   python3 - "$dir/mutant.sv" "$line" "$new" <<'PY'
 import sys
 path, line, new = sys.argv[1], int(sys.argv[2]), sys.argv[3]
