@@ -251,6 +251,72 @@ Make targets
      - OpenROAD flow on ASAP7, units at reduced size from one config and SDC
      - release, outside CI
 
+Elaboration checks
+==================
+
+``make elab`` reads the whole design with the front end of the synthesis flow
+and fails on a latch, a combinational loop, an undriven bit or a multiply
+driven bit. slang names latches first. Yosys then looks for bits that
+read_slang fills with an x constant, and runs ``check`` three times: on the
+RTL as written (after ``proc``), after the coarse passes that decide which
+cell drives a net (``opt`` and ``memory -nomap``, whose ``memory_dff`` once
+stripped a driver), and on the flattened design, which adds loops across
+module boundaries and input ports that no instance connects. The other coarse
+passes of ``synth`` (``fsm``, ``wreduce``, ``peepopt``, ``alumacc``,
+``share`` and two more rounds of ``opt``) rewrite logic inside a module and
+are left out.
+
+read_slang makes one module per instance, about 7,900 for this design, and
+all but 200 of them are levels of the recursive leading-zero counters.
+``memory_dff`` sets up a cell index of the whole design for every module it
+visits, so it took 512 s of a 19-minute run. It is now given only the modules
+that hold a RAM read port, which does the same work on those modules in under
+a second. ``fsm_opt`` has the same cost, one more reason it is left out.
+
+Each class of fault was planted once in a copy of the RTL outside the
+repository and run through ``make elab``. The design as committed passed and
+every planted copy failed where the table says. The times are wall times on a
+shared machine while other builds ran, so they vary by a third or more. The
+clean run spent 311 s of CPU time in Yosys, against 775 s before
+``memory_dff`` was restricted, so it needs about five minutes of one core.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 28 12
+
+   * - Class
+     - Planted fault
+     - Failed at
+     - Wall time
+   * - none
+     - the RTL as committed
+     - passes
+     - 721 s
+   * - latch
+     - ``default: scalar = '0;`` emptied in ``mvu_issue_decode``
+     - slang, latch inferred for ``scalar``
+     - 1 s
+   * - undriven bit
+     - the assignment of the 8-bit ``merge_tag`` in ``mvu_lsu_load_merge``
+       removed
+     - the x-constant selection, naming ``merge_tag``
+     - 106 s
+   * - loop
+     - ``dispatch_allowed`` of ``mvu_seq`` also gated by ``disp_ready_o``
+     - ``check`` after ``proc``, a logic loop in ``mvu_seq`` through
+       ``dispatch_allowed`` and ``disp_ready_o``
+     - 189 s
+   * - multiply driven bit
+     - ``lsu_data_idle`` in ``mvu_top`` made a wire and also assigned from
+       ``seq_mem_idle``
+     - ``check`` after ``proc``, two drivers of ``lsu_data_idle``
+     - 133 s
+   * - undriven input port
+     - the ``bus_err_clear_i`` connection of ``u_lsu_data`` removed
+     - ``check`` on the flattened design, ``bus_err_clear_i`` of
+       ``u_lsu_data`` used but not driven
+     - 728 s
+
 Cover points
 ============
 

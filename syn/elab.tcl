@@ -4,7 +4,8 @@
 # loop, which check reports only as a loop, so we let slang name it first.
 exec slang --quiet -Wnone -Werror=inferred-latch -D SYNTHESIS -f rtl/mvu_top.f --top mvu_top
 
-# Same front end as the flow, hierarchy kept so every module is checked once
+# Same front end as the flow. read_slang makes one module per instance, about
+# 7,900 here, all but 200 of them levels of the recursive leading-zero counters.
 yosys read_slang -D SYNTHESIS --keep-hierarchy -f rtl/mvu_top.f --top mvu_top
 yosys hierarchy -check -top mvu_top
 
@@ -15,7 +16,7 @@ yosys hierarchy -check -top mvu_top
 # naming the nets the rest feed. This runs on a copy of the design.
 yosys design -save elaborated
 yosys setundef -anyseq t:\$buf
-yosys opt_clean
+yosys opt_clean t:\$anyseq %m
 yosys select -assert-none t:\$anyseq %co1 w:* %i
 yosys select -assert-none t:\$anyseq
 yosys design -load elaborated
@@ -25,15 +26,35 @@ yosys proc
 yosys select -assert-none t:\$dlatch t:\$adlatch t:\$sr t:\$dlatchsr
 yosys check -assert
 
-# The coarse passes of synthesis can still strip a driver, for example when
-# memory_dff folds a register with an asynchronous reset into a RAM read port,
-# so we run them and check again
-yosys synth -top mvu_top -run coarse:fine
+# The coarse passes of synthesis that decide which cell drives a net: opt
+# merges and removes cells and folds enables and resets into flops, and
+# memory_dff folds flops into RAM read ports. memory_dff once stripped a
+# driver there, from a register with an asynchronous reset. We leave out fsm,
+# wreduce, peepopt, alumacc and share, which rewrite logic inside a module,
+# and the two extra rounds of opt that synth runs between them.
+#
+# memory_dff sets up a cell index of the whole design for every module it
+# visits, so we give it only the modules with a RAM read port. Given all of
+# them it took 512 s of a 19-minute run.
+yosys opt_expr
+yosys opt_clean
+yosys opt
+yosys opt_mem
+yosys opt_mem_priority
+yosys opt_mem_feedback
+yosys memory_bmux2rom
+yosys memory_dff t:\$memrd_v2 %m
+yosys opt_clean
+yosys memory_share
+yosys opt_mem_widen
+yosys opt_clean
+yosys memory_collect
+yosys opt_clean
 yosys select -assert-none t:\$dlatch t:\$adlatch t:\$sr t:\$dlatchsr
 yosys check -assert
 
-# Loops and drivers across module boundaries
+# Loops and drivers across module boundaries, and input ports that no
+# instance connects, which a module alone counts as driven
 yosys flatten
 yosys opt_clean
 yosys check -assert
-yosys stat
