@@ -34,8 +34,11 @@ mvu_seq holds the slots with their dispatch, pre-pass, moved and completion
 state, and computes the commit pointer and the flush exactly as written in the
 interface specification. mvu_lsu_addr sends one TLB request per page in
 instruction order, and the TLB answers in request order with a page fault or a
-translation. The data phase moves one element per page once that page has
-cleared, under the commit rule. When the program has ended and the block is
+translation. A request is taken in the step that raises it. The block never
+withdraws a raised request and counts it as owed from that cycle, also when
+its pre-pass is flushed, so a TLB that takes it later only delays the answer,
+which the model already allows. The data phase moves one element per page
+once that page has cleared, under the commit rule. When the program has ended and the block is
 empty the model starts again, so a state with no way forward is reported as a
 deadlock.
 
@@ -103,9 +106,11 @@ Results
 
 Both models pass with every decision on, with the registered kill, the
 faulted slot released from the pointer at its flush and no first move in the
-flush cycle. The table gives the run of ``make model`` with rumur 2025.02.02,
-two threads and the C compiled with ``-O2 -mcx16``, on a shared and heavily
-loaded machine, so the times vary by a third or more.
+flush cycle, and every variant of ``make -C model counterexamples`` fails with
+the counterexample of its decision. The table gives the run of ``make model``
+with rumur 2025.02.02, two threads and the C compiled with ``-O2 -mcx16``, on a
+shared and heavily loaded machine. The whole target, with the six variants,
+took 84 s. Times on that machine vary by up to a factor of six between runs.
 
 .. list-table::
    :header-rows: 1
@@ -119,20 +124,18 @@ loaded machine, so the times vary by a third or more.
      - 3 instructions, queue 2, 3 slots, 2 pages, 2 TLB requests
      - 106,674
      - 315,407
-     - 23 s
+     - 4 s
    * - memory_path
      - 3 instructions, 2 elements, 2 TLB requests, 2 write bursts
      - 57,532
      - 401,583
-     - 119 s
+     - 20 s
 
-The message model ran four instructions before the kill was registered. With
-the registered kill and the released faulted slot, four instructions gave
-1,668,034 states and passed in 259 s. A later run of the same size, with only
-the core's steps allowed between ``kill_i`` and the flush, went past the
-five-minute limit on the loaded machine, so the program is now three
-instructions long. A run with four instructions and two slots passed with
-1,009,038 states in 321 s on one thread, also past the limit.
+The message model with four instructions was also run by hand (the same
+model with ``PROGRAM_LENGTH`` set to 4). It passed with 1,668,034 states and
+5,372,489 rules fired in 79 s. An earlier run of that size took 259 s, so
+``make model`` keeps three instructions to stay clear of its five-minute
+limit on a loaded machine.
 
 What is left out
 ----------------
@@ -145,9 +148,9 @@ interrupt, ``idle_o``, reset in mid-traffic, and the burst splitting at 4 KiB.
 Queue, slot and TLB sizes are smaller than in the block (issue queue 8, slots
 8, four TLB requests), and the pipeline model starts with its instructions
 already in slots, since decode and issue are covered by the message model.
-The message model's programs are three instructions long, so it never has a
-trap with three younger instructions behind it, or all three slots and the
-queue filled at a kill.
+The programs of ``make model`` are three instructions long, so only the run
+by hand with four instructions has a trap with three younger instructions
+behind it, or all three slots and the queue filled at a kill.
 Liveness is checked as "always reachable", which rumur supports. It does not
 prove that kill done comes under every schedule of the inputs.
 
