@@ -5,34 +5,45 @@ list=${1:?test list}
 build=${BUILD:-build}/tests
 jobs=${JOBS:-$(nproc)}
 known=${KNOWN:-dv/known_failures.txt}
+limit=${TIMEOUT:-300}
 mkdir -p "$build"
 
 # @BUILD@ in a test line names this run's build folder
 mapfile -t lines < <(grep -v '^\s*#' "$list" | grep -v '^\s*$' | sed "s#@BUILD@#${BUILD:-build}#g")
 benches=$(printf '%s\n' "${lines[@]}" | awk '{print $1}' | sort -u)
 
+# The design and the reference model compile at -O2. Files that hold test
+# coroutines are huge and run once, so they compile at -O0, and without the
+# precompiled header, which gcc only takes at the level it was built with.
+opt_mk=$(cd "$build" && pwd)/opt.mk
+cat > "$opt_mk" <<'EOF'
+coroutines = $(shell grep -s -l -m 1 '^VlCoroutine' $*.cpp)
+%.o: override OPT_FAST = $(if $(coroutines),-O0,-O2)
+%.o: override VK_PCH_I_FAST = $(if $(coroutines),,$(CFG_CXXFLAGS_PCH_I) $(VM_PREFIX)__pch.h.fast)
+EOF
+
 build_bench() {
-  local bench=$1 out=$2
+  local bench=$1 out=$2 opt_mk=$3
   local name=${bench##*/}
   verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
-    --x-assign unique --x-initial unique \
-    -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+    --x-assign unique --x-initial unique --output-groups 0 \
+    -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2 -f $opt_mk" \
     -f "dv/$bench/$name.f" --top-module "tb_$name" -Mdir "$out/$name" \
     -o "tb_$name" > "$out/$name.build.log" 2>&1
 }
 export -f build_bench
 
 printf '%s\n' $benches | xargs -P "$(( (jobs + 1) / 2 ))" -I{} bash -c \
-  'build_bench "$0" "$1" || echo "BUILD FAILED: $0 (log in $1/${0##*/}.build.log)"' {} "$build"
+  'build_bench "$0" "$1" "$2" || echo "BUILD FAILED: $0 (log in $1/${0##*/}.build.log)"' {} "$build" "$opt_mk"
 
 run_one() {
-  local build=$1 bench=$2 test=$3 seed=$4; shift 4
+  local build=$1 limit=$2 bench=$3 test=$4 seed=$5; shift 5
   local name=${bench##*/}
   local log="$build/$name.$test.$seed.log"
   if [ ! -x "$build/$name/tb_$name" ]; then
     echo "FAIL $bench $test $seed (not built)"; return
   fi
-  timeout 300 "$build/$name/tb_$name" +test="$test" +seed="$seed" \
+  timeout "$limit" "$build/$name/tb_$name" +test="$test" +seed="$seed" \
     +verilator+seed+"$seed" +verilator+rand+reset+2 "$@" > "$log" 2>&1
   local rc=$?
   if [ $rc -eq 0 ] && grep -q '^TEST PASSED' "$log" && ! grep -q -E '%Error|TEST FAILED' "$log"; then
@@ -43,7 +54,7 @@ run_one() {
 }
 export -f run_one
 
-results=$(printf '%s\n' "${lines[@]}" | xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$@"' "$build")
+results=$(printf '%s\n' "${lines[@]}" | xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$@"' "$build" "$limit")
 printf '%s\n' "$results" | sort
 
 passed=0; failed=0; expected=0; unexpected_pass=0

@@ -1,5 +1,8 @@
 // Bit-accurate behavioural IEEE 754 arithmetic for the reference model
 package mvu_ref_fp_pkg;
+  // The larger functions carry no_inline_task. Verilator otherwise copies
+  // them into every caller, and the model's FMA step alone grew to 27 MB of
+  // C++ that could only be compiled at -O0.
   import mvu_pkg::fma_op_e;
   import mvu_pkg::fdiv_op_e;
 
@@ -167,6 +170,7 @@ package mvu_ref_fp_pkg;
   // Underflow is detected after rounding, as RISC-V requires.
   function automatic fp_result_t round_pack(bit sign, wide_t sig, int exp, bit sticky, int width,
                                             bit [2:0] rm);
+    /*verilator no_inline_task*/
     int m = mant_bits(width);
     int emin = 1 - bias_of(width);
     int top = msb_index(sig);
@@ -245,6 +249,7 @@ package mvu_ref_fp_pkg;
   // Sum of two finite nonzero values with a single rounding
   function automatic fp_result_t add_exact(bit sign_a, wide_t sig_a, int exp_a, bit sign_b,
                                            wide_t sig_b, int exp_b, int width, bit [2:0] rm);
+    /*verilator no_inline_task*/
     int top_a = msb_index(sig_a) + exp_a;
     int top_b = msb_index(sig_b) + exp_b;
     int frame_exp = (top_a > top_b ? top_a : top_b) - FRAME_BITS;
@@ -261,6 +266,7 @@ package mvu_ref_fp_pkg;
 
   function automatic fp_result_t fp_add(bit [63:0] a_bits, bit [63:0] b_bits, int width,
                                         bit [2:0] rm);
+    /*verilator no_inline_task*/
     fp_num_t a = unpack(a_bits, width);
     fp_num_t b = unpack(b_bits, width);
 
@@ -284,6 +290,7 @@ package mvu_ref_fp_pkg;
 
   function automatic fp_result_t fp_mul(bit [63:0] a_bits, bit [63:0] b_bits, int width,
                                         bit [2:0] rm);
+    /*verilator no_inline_task*/
     fp_num_t a = unpack(a_bits, width);
     fp_num_t b = unpack(b_bits, width);
     bit sign = a.sign ^ b.sign;
@@ -298,6 +305,7 @@ package mvu_ref_fp_pkg;
   // a * b + c with a single rounding
   function automatic fp_result_t fp_fma(bit [63:0] a_bits, bit [63:0] b_bits, bit [63:0] c_bits,
                                         int width, bit [2:0] rm);
+    /*verilator no_inline_task*/
     fp_num_t a = unpack(a_bits, width);
     fp_num_t b = unpack(b_bits, width);
     fp_num_t c = unpack(c_bits, width);
@@ -333,6 +341,7 @@ package mvu_ref_fp_pkg;
 
   function automatic fp_result_t fp_div(bit [63:0] a_bits, bit [63:0] b_bits, int width,
                                         bit [2:0] rm);
+    /*verilator no_inline_task*/
     fp_num_t a = unpack(a_bits, width);
     fp_num_t b = unpack(b_bits, width);
     bit sign = a.sign ^ b.sign;
@@ -375,6 +384,7 @@ package mvu_ref_fp_pkg;
   endfunction
 
   function automatic fp_result_t fp_sqrt(bit [63:0] a_bits, int width, bit [2:0] rm);
+    /*verilator no_inline_task*/
     fp_num_t a = unpack(a_bits, width);
     int shift = mant_bits(width) + 4;
     div_t sig;
@@ -402,6 +412,7 @@ package mvu_ref_fp_pkg;
 
   function automatic fp_result_t fp_to_fp(bit [63:0] a_bits, int from_width, int to_width,
                                           bit [2:0] rm);
+    /*verilator no_inline_task*/
     fp_num_t a = unpack(a_bits, from_width);
     if (a.nan) return nan_result(a.snan, to_width);
     if (a.infinite) return result(infinity(a.sign, to_width), 5'd0);
@@ -412,6 +423,7 @@ package mvu_ref_fp_pkg;
   // Out-of-range and NaN inputs saturate and raise NV only, as RISC-V defines
   function automatic fp_result_t fp_to_int(bit [63:0] a_bits, int width, int int_width,
                                            bit is_signed, bit [2:0] rm);
+    /*verilator no_inline_task*/
     fp_num_t a = unpack(a_bits, width);
     bit [63:0] int_mask = int_width >= 64 ? ~64'd0 : ~(~64'd0 << int_width);
     bit [63:0] max_value = is_signed ? (int_mask >> 1) : int_mask;
@@ -440,6 +452,7 @@ package mvu_ref_fp_pkg;
 
   function automatic fp_result_t int_to_fp(bit [63:0] value, int int_width, bit is_signed,
                                            int width, bit [2:0] rm);
+    /*verilator no_inline_task*/
     bit [63:0] int_mask = int_width >= 64 ? ~64'd0 : ~(~64'd0 << int_width);
     bit sign = is_signed && value[int_width-1];
     bit [63:0] magnitude = value & int_mask;
@@ -587,6 +600,7 @@ package mvu_ref_fp_pkg;
   // two NaNs the canonical NaN, and -0 orders below +0
   function automatic fp_result_t min_max(bit [63:0] a_bits, bit [63:0] b_bits, int width,
                                          bit want_max);
+    /*verilator no_inline_task*/
     fp_num_t a = unpack(a_bits, width);
     fp_num_t b = unpack(b_bits, width);
     bit [63:0] mask = width >= 64 ? ~64'd0 : ~(~64'd0 << width);
@@ -683,6 +697,7 @@ package mvu_ref_fp_pkg;
   endfunction
 
   function automatic fp_result_t fp_rec7(bit [63:0] a_bits, int width, bit [2:0] rm);
+    /*verilator no_inline_task*/
     fp_num_t a = unpack(a_bits, width);
     int m = mant_bits(width);
     int bias = bias_of(width);
@@ -715,6 +730,7 @@ package mvu_ref_fp_pkg;
   endfunction
 
   function automatic fp_result_t fp_rsqrt7(bit [63:0] a_bits, int width);
+    /*verilator no_inline_task*/
     fp_num_t a = unpack(a_bits, width);
     int m = mant_bits(width);
     int bias = bias_of(width);
@@ -741,6 +757,7 @@ package mvu_ref_fp_pkg;
 
   function automatic fp_result_t fma_element(fma_op_e op, bit [63:0] vs2, bit [63:0] vs1,
                                              bit [63:0] vd, int sew, bit [2:0] rm);
+    /*verilator no_inline_task*/
     case (op)
       mvu_pkg::FMA_ADD:    return fp_add(vs2, vs1, sew, rm);
       mvu_pkg::FMA_SUB:    return fp_sub(vs2, vs1, sew, rm);
@@ -769,6 +786,7 @@ package mvu_ref_fp_pkg;
 
   function automatic fp_result_t fdiv_element(fdiv_op_e op, bit [63:0] vs2, bit [63:0] vs1, int sew,
                                               bit [2:0] rm);
+    /*verilator no_inline_task*/
     int wide = 2 * sew;
     case (op)
       mvu_pkg::FDIV_DIV:           return fp_div(vs2, vs1, sew, rm);
