@@ -971,6 +971,7 @@
   endtask
 
   task automatic test_random_mem();
+    bit more;
     mem_prologue();
     random_map(1'b1);
     map_index_pages();
@@ -988,11 +989,14 @@
     env.b_gap_pct = env.rng.range(5, 40);
     env.tlb_ready_pct = env.rng.range(40, 90);
     env.resp_stall_pct = env.rng.range(10, 50);
-    random_mem_stream(1200);
-    repeat (2) begin
-      wait_cycles(env.rng.range(2000, 8000));
-      if (!env.done) pulse_reset(env.rng.range(1, 4));
-    end
+    do begin
+      random_mem_stream(1200);
+      repeat (2) begin
+        wait_cycles(env.rng.range(2000, 8000));
+        if (!env.done) pulse_reset(env.rng.range(1, 4));
+      end
+      another_round(more);
+    end while (more);
     finish();
   endtask
 
@@ -1049,6 +1053,8 @@
   longint         probe_fault_at;
   int             probe_tlb_before;
   int             probe_tlb_after;
+  int             probe_tlb_requests;
+  int             probe_bus_requests;
   int             tlb_open;
 
   function automatic void probe(int index, bit [63:0] first_va, bit [63:0] last_va);
@@ -1062,6 +1068,8 @@
     probe_fault_at = -1;
     probe_tlb_before = 0;
     probe_tlb_after = 0;
+    probe_tlb_requests = 0;
+    probe_bus_requests = 0;
   endfunction
 
   always @(negedge clk) begin
@@ -1088,6 +1096,8 @@
           if (resp_valid && resp_ready && u_core.inflight.size() > 0 &&
               u_core.inflight[0].index == probe_index && probe_resp_at < 0)
             probe_resp_at = env.cycle;
+          if (tlb_req_valid && tlb_req_ready) probe_tlb_requests++;
+          if ((ar_valid && ar_ready) || (aw_valid && aw_ready)) probe_bus_requests++;
         end
       end
     end
@@ -1217,18 +1227,36 @@
     finish();
   endtask
 
-  // Reset at a chosen cycle after the issue of the probed item. The
-  // state of the bus and the TLB is kept for the tally.
+  // Reset at a handshake seen at the ports after the issue of the probed
+  // item: its count-th TLB request or its count-th AXI read or write
+  // address. The reset falls 3 time units after that clock edge, so the
+  // request it follows is still open. The state of the bus and the TLB is
+  // kept for the tally.
+  typedef enum int {
+    AT_TLB,
+    AT_BUS
+  } reset_port_e;
+
+  typedef struct {
+    reset_port_e port;
+    int          count;
+  } reset_point_t;
+
   bit reset_armed;
   bit reset_fired;
   bit reset_in_access;
   int reset_tlb_open;
   int reset_bus_open;
 
-  task automatic reset_after_issue(int delay);
+  function automatic bit reset_due(reset_point_t point);
+    if (probe_issue_at < 0) return 1'b0;
+    if (point.port == AT_TLB) return probe_tlb_requests >= point.count;
+    return probe_bus_requests >= point.count;
+  endfunction
+
+  task automatic reset_at(reset_point_t point);
     reset_fired = 1'b0;
-    while (reset_armed && probe_issue_at < 0) @(posedge clk);
-    repeat (delay) if (reset_armed) @(posedge clk);
+    while (reset_armed && !reset_due(point)) @(posedge clk);
     if (!reset_armed) return;
     reset_fired = 1'b1;
     reset_in_access = probe_resp_at < 0;
@@ -1237,14 +1265,17 @@
     pulse_reset(env.rng.range(1, 4));
   endtask
 
-  // The access runs once with a reset at each delay after its issue, then
-  // again from its setup, and registers and memory are compared. The sweep
-  // fails unless some reset lands while translations are outstanding and
-  // some while bus transactions are.
-  task automatic reset_sweep(string name, prog_item_t setup[$], prog_item_t item, int delays[$]);
+  // The access runs once with a reset at each point, then again from its
+  // setup, and registers and memory are compared. A point the access never
+  // reaches leaves its run without a reset. The sweep fails unless some
+  // reset lands while translations are outstanding and some while bus
+  // transactions are.
+  task automatic reset_sweep(string name, prog_item_t setup[$], prog_item_t item,
+                             reset_point_t points[$]);
+    int fired = 0;
     int in_prepass = 0;
     int on_bus = 0;
-    foreach (delays[d]) begin
+    foreach (points[p]) begin
       foreach (setup[k]) env.add(setup[k]);
       run_program();
       probe(env.prog.size(), '0, '0);
@@ -1254,20 +1285,21 @@
       add_check();
       reset_armed = 1'b1;
       fork
-        reset_after_issue(delays[d]);
+        reset_at(points[p]);
       join_none
       run_program();
       reset_armed = 1'b0;
       wait fork;
       if (!env.done) run_program();
+      if (reset_fired) fired++;
       if (reset_fired && reset_in_access) begin
         if (reset_tlb_open > 0) in_prepass++;
         if (reset_bus_open > 0) on_bus++;
       end
     end
     probe_index = -1;
-    env.note($sformatf("%s: %0d resets, %0d with translations and %0d with bus transactions open",
-                       name, delays.size(), in_prepass, on_bus));
+    env.note($sformatf("%s: %0d resets in %0d runs, %0d with translations and %0d with bus transactions open",
+                       name, fired, points.size(), in_prepass, on_bus));
     if (in_prepass == 0)
       env.fail($sformatf("%s: no reset landed while translations were outstanding", name));
     if (on_bus == 0)
@@ -1277,7 +1309,8 @@
   task automatic test_mem_reset();
     bit [63:0]  values[$];
     prog_item_t setup[$];
-    int         delays[$] = '{3, 12, 30, 60, 100, 160};
+    reset_point_t points[$] = '{'{AT_TLB, 1}, '{AT_TLB, 2}, '{AT_TLB, 5}, '{AT_BUS, 1},
+                                '{AT_BUS, 3}, '{AT_BUS, 8}};
     mem_prologue();
     map_index_pages();
     map_wide_pages();
@@ -1290,27 +1323,27 @@
     page_offsets(values, 0, 16);
     setup.push_back(vset(16, 64, 2));
     setup.push_back(index_load(24, 64, values));
-    reset_sweep("vluxei64", setup, indexed(1'b0, 1'b0, 64, 1, 8, VA_WIDE, 24), delays);
+    reset_sweep("vluxei64", setup, indexed(1'b0, 1'b0, 64, 1, 8, VA_WIDE, 24), points);
 
     page_offsets(values, 32, 16);
     setup.delete();
     setup.push_back(vset(16, 64, 2));
     setup.push_back(index_load(28, 32, values));
-    reset_sweep("vsoxei32", setup, indexed(1'b1, 1'b1, 32, 1, 16, VA_WIDE, 28), delays);
+    reset_sweep("vsoxei32", setup, indexed(1'b1, 1'b1, 32, 1, 16, VA_WIDE, 28), points);
 
     page_offsets(values, 16, 16);
     setup.delete();
     setup.push_back(vset(16, 64, 2));
     setup.push_back(index_load(24, 64, values));
-    reset_sweep("vluxseg2ei64", setup, indexed(1'b0, 1'b0, 64, 2, 8, VA_WIDE, 24), delays);
+    reset_sweep("vluxseg2ei64", setup, indexed(1'b0, 1'b0, 64, 2, 8, VA_WIDE, 24), points);
 
     // The segment load crosses onto a page that is slow to translate
     setup.delete();
     setup.push_back(vset(16, 64, 2));
     env.tlb_slow_extra[VA_DATA[63:12] + 3] = 30;
-    reset_sweep("vlseg4e32", setup, segment(1'b0, 32, 4, 8, VA_DATA + 64'h3000 - 64'h80), delays);
+    reset_sweep("vlseg4e32", setup, segment(1'b0, 32, 4, 8, VA_DATA + 64'h3000 - 64'h80), points);
     reset_sweep("vssseg3e16", setup,
-                strided(1'b1, 16, 3, 16, wide_page(48) + 64'h100, WIDE_STRIDE), delays);
+                strided(1'b1, 16, 3, 16, wide_page(48) + 64'h100, WIDE_STRIDE), points);
     finish();
   endtask
 

@@ -845,22 +845,26 @@
   // Random mix
 
   task automatic test_random_perm();
+    bit more;
     prologue();
     perm_on();
     random_map(1'b0);
     make_hot_bases(1'b0);
     void'(fp_fill(64, FP_MIX));
     fp_random_config();
-    for (int k = 0; k < 700; k++) begin
-      int kind = env.rng.range(0, 99);
-      if (kind < 6) fp_random_config();
-      else if (kind < 8) void'(fp_fill(gen_sew == 8 ? 16 : gen_sew, FP_MIX));
-      else if (kind < 55) perm_add(random_perm_op());
-      else if (kind < 70) env.add(random_alu());
-      else if (kind < 82) env.add(fp_random_op());
-      else if (kind < 94) env.add(random_mem());
-      else fp_keep(8 * env.rng.range(0, 3));
-    end
+    do begin
+      for (int k = 0; k < 700; k++) begin
+        int kind = env.rng.range(0, 99);
+        if (kind < 6) fp_random_config();
+        else if (kind < 8) void'(fp_fill(gen_sew == 8 ? 16 : gen_sew, FP_MIX));
+        else if (kind < 55) perm_add(random_perm_op());
+        else if (kind < 70) env.add(random_alu());
+        else if (kind < 82) env.add(fp_random_op());
+        else if (kind < 94) env.add(random_mem());
+        else fp_keep(8 * env.rng.range(0, 3));
+      end
+      another_round(more);
+    end while (more);
     finish();
   endtask
 

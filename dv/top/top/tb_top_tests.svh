@@ -302,6 +302,19 @@
     if (!idle) env.fail("idle_o low at the end of the test");
   endtask
 
+  // Long runs (+cycles=<n>): a random test closes its stream with a register
+  // dump and compare and draws a new one until n cycles have passed. Without
+  // the plusarg it runs its single stream as before.
+  task automatic another_round(output bit more);
+    longint target;
+    more = 1'b0;
+    if (!$value$plusargs("cycles=%d", target)) return;
+    env.add(csrwi(CSR_VSTART, 5'd0));
+    env.add_final_dump();
+    run_program();
+    more = !env.failed && env.cycle < target;
+  endtask
+
   // Bandwidth and latency runs use a fixed 40-cycle memory and no stalls
   function automatic void quiet_world();
     env.issue_gap_pct = 0;
@@ -947,27 +960,39 @@
   endtask
 
   task automatic test_random();
+    bit more;
     prologue();
     random_map(1'b0);
-    random_stream(1500, 1'b0, 1'b0);
+    do begin
+      random_stream(1500, 1'b0, 1'b0);
+      another_round(more);
+    end while (more);
     finish();
   endtask
 
   task automatic test_random_fault();
+    bit more;
     prologue();
     random_map(1'b1);
     env.irq_per_10k = 30;
     env.tlb_lat_max = 20;
-    random_stream(1500, 1'b1, 1'b1);
+    do begin
+      random_stream(1500, 1'b1, 1'b1);
+      another_round(more);
+    end while (more);
     finish();
   endtask
 
   task automatic test_random_illegal();
+    bit more;
     prologue();
     random_map(1'b1);
     env.irq_per_10k = 30;
     env.tlb_lat_max = 20;
-    random_stream(1500, 1'b1, ILLEGAL_RESERVED);
+    do begin
+      random_stream(1500, 1'b1, ILLEGAL_RESERVED);
+      another_round(more);
+    end while (more);
     finish();
     if (env.illegal_traps == 0) env.fail("no illegal-instruction trap was seen");
   endtask
@@ -1433,20 +1458,28 @@
   endtask
 
   task automatic test_random_units();
+    bit more;
     prologue();
     assume_units_built();
     random_map(1'b0);
-    random_stream(1500, 1'b0, 1'b0, 1'b1);
+    do begin
+      random_stream(1500, 1'b0, 1'b0, 1'b1);
+      another_round(more);
+    end while (more);
     finish();
   endtask
 
   task automatic test_random_units_fault();
+    bit more;
     prologue();
     assume_units_built();
     random_map(1'b1);
     env.irq_per_10k = 30;
     env.tlb_lat_max = 20;
-    random_stream(1500, 1'b1, 1'b1, 1'b1);
+    do begin
+      random_stream(1500, 1'b1, 1'b1, 1'b1);
+      another_round(more);
+    end while (more);
     finish();
   endtask
 
