@@ -3,7 +3,7 @@ BUILD ?= build
 TOP_F := rtl/mvu_top.f
 export TMPDIR ?= /tmp
 
-.PHONY: all check lint test elab mutants test-mutants model fpvec clean
+.PHONY: all check lint test elab mutants test-mutants model fpvec long clean
 
 all: check
 
@@ -45,6 +45,26 @@ fpvec:
 
 model:
 	$(MAKE) -C model BUILD=$(abspath $(BUILD))/model all counterexamples
+
+# Long random runs, outside CI: each random top-level test once for
+# LONG_CYCLES cycles, with its cycles, instructions and verdict. The bench
+# of make test is reused when its sources have not changed.
+LONG_CYCLES ?= 200000
+LONG_SEED ?= 100
+LONG_TESTS ?= random random_fault random_units random_units_fault random_illegal random_perm random_mem
+
+long:
+	mkdir -p $(BUILD)
+	printf 'top/top %s $(LONG_SEED) +cycles=$(LONG_CYCLES)\n' $(LONG_TESTS) > $(BUILD)/long.list
+	BUILD=$(BUILD) TIMEOUT=7200 KNOWN=/dev/null bash dv/run_tests.sh $(BUILD)/long.list; \
+	status=$$?; \
+	for test in $(LONG_TESTS); do \
+	  awk -v test=$$test '/^responses/ { insns = $$2; cycles = $$NF } \
+	    /^TEST PASSED/ { verdict = "PASSED" } /^TEST FAILED/ { verdict = "FAILED" } \
+	    END { printf "%-20s %9s cycles %8s instructions  %s\n", test, cycles, insns, verdict ? verdict : "NO VERDICT" }' \
+	    $(BUILD)/tests/top.$$test.$(LONG_SEED).log; \
+	done; \
+	exit $$status
 
 clean:
 	rm -rf $(BUILD)

@@ -516,6 +516,11 @@ package mvu_tb_pkg;
     longint    last_progress;
     int        watchdog_cycles = 20000;
 
+    // Bus and TLB traffic count as progress for the watchdog, so a run in
+    // which kills keep flushing the same instructions would never stop. It
+    // fails once no instruction has responded for this many cycles.
+    int        response_limit = 200000;
+
     // Core knobs
     int        issue_gap_pct = 20;
     int        resp_stall_pct = 20;
@@ -602,6 +607,7 @@ package mvu_tb_pkg;
     function void fail(string reason);
       if (!failed) begin
         failed = 1'b1;
+        $display("responses %0d cycles %0d", responses, cycle);
         $display("TEST FAILED: %s (test %s, seed %0d, cycle %0d)", reason, test_name, seed,
                  cycle);
         $fatal(1, "%s", reason);

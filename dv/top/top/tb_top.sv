@@ -176,6 +176,12 @@ module tb_top
         report_waiting();
         env.fail("program did not finish in time");
       end
+      if (!env.failed && !env.done &&
+          env.cycle - env.last_resp_cycle > longint'(env.response_limit)) begin
+        report_waiting();
+        env.fail($sformatf("no response for %0d cycles at program item %0d of %0d, %0d kills",
+                           env.response_limit, env.pc, env.prog.size(), env.kills));
+      end
     end
   end
 
