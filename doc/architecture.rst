@@ -486,9 +486,9 @@ these registers in each bank:
    * - 3
      - v3 v6 v10 v15 v17 v20 v24 v29
 
-Two register groups of the same LMUL read in lockstep conflict when their
-registers at the same offset share a bank. The pairs below follow from the
-hash. Every pair not listed is conflict-free.
+Two register groups of the same LMUL share a bank at some offset when their
+registers at that offset share a bank. The pairs below share a bank at every
+offset, which follows from the hash. Every pair not listed shares none.
 
 .. list-table::
    :header-rows: 1
@@ -515,22 +515,148 @@ hash. Every pair not listed is conflict-free.
 A plain "register modulo 4" mapping would make every aligned pair conflict
 from LMUL 4 up, because aligned groups share their low register bits.
 
-The operand arbiter grants each bank to the oldest requesting slot
-(``slot_older``), so a younger instruction never starves an older one. Each
-requester bids only while its two-entry operand queue has room after this
-cycle. A unit's ``opnd_ready`` can depend on its own write handshake in the
-same cycle, so the bids do not wait for it. A requester with a full queue bids
-as if its head beat leaves, and when the beat stays the grant is dropped and
-the read is made again. If the unit held its beat in the previous cycle, such
-a bid yields to every other bid, so a stalled unit only takes banks that no
-other requester wants.
-
 v0 is kept as a shadow copy beside the banks. A masked step gets its 32 mask bits
 with its operands and needs no bank read for them. v0 is still scoreboarded
 like any other register. Writes from all units pass a write arbiter with one
 write per bank per cycle. ``mvu_fma`` and ``mvu_imul`` cannot stall their
 pipelines, so they hold results in a write-back buffer and request operands
 only while ``wr_credit`` covers every result in flight.
+
+Operand collection
+------------------
+
+Each requester keeps its accepted requests in a short row of positions,
+oldest first, and has one queue for each operand it reads. Every operand
+walks the positions in request order with a pointer of its own. At each
+position it reads its group from the banks, spreads the group its last read
+left behind (``read`` = 0), or passes the position when the request leaves the
+operand out. A read lands, spread, in the operand's queue entry in the cycle
+after its grant. A position is pushed once every operand has passed it, and
+its beat is offered in the next cycle, so a request whose reads are granted in
+the cycle it is accepted gives its beat two cycles later. The mask window is
+taken from the v0 shadow at the push, and the WAR release (``rd_done``) of the
+position is reported in the same cycle. Pushes go in request order, one per
+cycle.
+
+Because the operands walk apart, one operand can read ahead of the others
+while the head request still waits for a lost read, and the requester takes
+further requests while it has free positions. A request is accepted only
+after the sequencer has approved it, so a read made ahead of its step has
+passed the scoreboard like any other, and nothing reads a group that its
+producer has not written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 30 20
+
+   * - Requester
+     - Operands read
+     - Queue entries
+     - Positions
+   * - ``RQ_FMA``
+     - a, b, c
+     - 2, 4, 2
+     - 5
+   * - ``RQ_IMUL``
+     - a, b, c
+     - 2 each
+     - 3
+   * - ``RQ_IALU``, ``RQ_FDIV``, ``RQ_PERM``
+     - a, b
+     - 2 each
+     - 3
+   * - ``RQ_LPX``, ``RQ_LDX``, ``RQ_STD``
+     - a
+     - 2
+     - 3
+   * - ``RQ_LDW``
+     - none
+     -
+     - 3
+
+Two entries give one beat per cycle while the operands read in lockstep. The
+FMA's vs2 queue has four, so vs2 can run two groups ahead of the accumulator.
+One group of lead is not enough, because both groups of a register sit in one
+bank. The row has one position more than the deepest queue, because
+``rq_ready`` is registered and a request must be taken in every cycle of a
+stream.
+
+The operand arbiter grants each bank to the oldest requesting slot
+(``slot_older``), so a younger instruction never starves an older one. A
+requester bids with the slot of its oldest position not yet pushed, for the
+reads of all its operands, so a read made ahead across an instruction
+boundary borrows the older instruction's age, for at most the depth of its
+queue. Each operand bids only while its queue has an entry free after this
+cycle. A unit's ``opnd_ready`` can depend on its own write handshake in the
+same cycle, so the bids do not wait for it. An operand whose queue is full
+bids as if the head beat leaves, and when the beat stays the grant is dropped
+and the read is made again. If the unit held its beat in the previous cycle,
+such a bid yields on its bank to every other bid, so a stalled unit only takes
+banks that no other requester wants.
+
+When operands of one requester want different groups of one bank, only one of
+them bids. Each operand has a key of twice its position, plus three when it
+reads the first group of a register (an even group number), and the lowest
+key goes first, the lower operand on a tie. Operands that name the same group
+share its read and its lowest key. So the operand further behind usually reads
+first and the lead shrinks without a lost beat. The exception is an operand
+one position behind on the first group of a register. Its second group would
+meet the leader in the same bank again, so the leader reads first and the
+lead grows to two positions, after which the pair no longer meets.
+
+For example, ``vfmacc.vf v12, f0, v0`` at LMUL 4 reads vs2 from groups 0 to 7
+and the accumulator from groups 24 to 31, in the same bank at every step.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 44 44
+
+   * - Cycle
+     - vs2 (b)
+     - Accumulator (c)
+   * - 0
+     - group 0, bank 0
+     - waits, bank 0 taken
+   * - 1
+     - group 1, bank 0
+     - waits, bank 0 taken
+   * - 2
+     - group 2, bank 1
+     - group 24, bank 0
+   * - 3
+     - group 3, bank 1
+     - group 25, bank 0
+   * - 4
+     - group 4, bank 2
+     - group 26, bank 1
+
+The first beat is offered in cycle 4 instead of 2, and every later beat
+follows one cycle apart, also into the next instruction on the same pair.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Case
+     - Cost
+   * - vs2 and accumulator of a listed pair at LMUL 2 or 4, in a stream
+       that starts in lockstep
+     - two cycles at the start, then one beat per cycle
+   * - a listed pair after another instruction whose accumulator ends in the
+       bank where the next vs2 starts
+     - two cycles at the boundary
+   * - a pair not listed, after a lead built on a listed pair
+     - none, the lead is given up while the accumulator keeps reading
+   * - two registers of one bank at LMUL 1 and below
+     - one beat every two cycles, because every step reads that bank twice
+   * - a listed pair on any other requester (two entries per operand)
+     - one cycle at every step, because no operand can lead by two groups
+
+In the register-blocked ``vfmacc.vf`` kernel at LMUL 4, with six
+accumulators taking turns on two vs2 sources, a listed pair costs two cycles
+where it follows an instruction that needs no lead, and nothing else. At LMUL 2
+an instruction has only four steps, so the same two cycles weigh twice as
+much.
 
 Scoreboard
 ==========

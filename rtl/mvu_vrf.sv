@@ -1,17 +1,14 @@
 // Vector register file. Four lane slices hold four 1R1W banks each, and a
 // group sits in the same bank of every lane. Approved operand requests are
-// collected per requester, bank reads are granted oldest slot first, and the
-// spread operands travel to each requester's queue with their mask bits from
-// a v0 shadow. Writes of all ports meet in the write arbiter, one per bank.
+// collected per requester, each operand in its own queue and in request
+// order, bank reads are granted oldest slot first, and the spread operands
+// leave with their mask bits from a v0 shadow. Writes of all ports meet in
+// the write arbiter, one per bank.
 `include "mvu_assert.svh"
 
 module mvu_vrf
   import mvu_pkg::*;
-#(
-  // Two entries sustain one beat per cycle, because a request bids for its
-  // reads only when its queue has room after this cycle's pop
-  parameter int unsigned QUEUE_DEPTH = 2
-) (
+(
   input logic                   clk_i,
   // The assertions' disable condition samples the asynchronous reset
   /* verilator lint_off SYNCASYNCNET */
@@ -43,42 +40,46 @@ module mvu_vrf
   localparam logic [BANK_IDX_W-1:0] V0Bank = bank_of(GROUP_IDX_W'(0));
 
   // Requester table. Each row gives the operands a requester reads, the
-  // widest spread of each (log2 of the width ratio) and whether it takes mask
-  // bits. Only what a row names is built, and a request outside its row fails
-  // an assertion in the collector. Operand fields are in the order c, b, a.
+  // widest spread of each (log2 of the width ratio), the entries of each
+  // operand's queue and whether it takes mask bits. Only what a row names is
+  // built, and a request outside its row fails an assertion in the
+  // collector. Operand fields are in the order c, b, a.
   typedef struct packed {
     logic [NumOpnds-1:0]      reads;
     logic [NumOpnds-1:0][1:0] max_ratio;
+    logic [NumOpnds-1:0][2:0] depth;
     logic                     mask;
   } rq_row_t;
 
-  // verible-verilog-format: off
+  // Two entries give one beat per cycle in lockstep. The FMA's vs2 queue
+  // holds two more, so vs2 can run two groups ahead of the accumulator when
+  // both sit in one bank.
+  // verilog_format: off
   localparam rq_row_t RqTable[NUM_RQ] = '{
     // vs1 of widening and narrowing forms, vs2 of vzext and vsext up to vf8
-    RQ_IALU: '{reads: 3'b011, max_ratio: {2'd0, 2'd3, 2'd1}, mask: 1'b1},
+    RQ_IALU: '{reads: 3'b011, max_ratio: {2'd0, 2'd3, 2'd1}, depth: {3'd2, 3'd2, 3'd2}, mask: 1'b1},
     // Widening multiplies and multiply-adds, addend or accumulator in c
-    RQ_IMUL: '{reads: 3'b111, max_ratio: {2'd0, 2'd1, 2'd1}, mask: 1'b1},
-    RQ_FMA:  '{reads: 3'b111, max_ratio: {2'd0, 2'd1, 2'd1}, mask: 1'b1},
+    RQ_IMUL: '{reads: 3'b111, max_ratio: {2'd0, 2'd1, 2'd1}, depth: {3'd2, 3'd2, 3'd2}, mask: 1'b1},
+    RQ_FMA:  '{reads: 3'b111, max_ratio: {2'd0, 2'd1, 2'd1}, depth: {3'd2, 3'd4, 3'd2}, mask: 1'b1},
     // Widening conversions spread vs2
-    RQ_FDIV: '{reads: 3'b011, max_ratio: {2'd0, 2'd1, 2'd0}, mask: 1'b1},
+    RQ_FDIV: '{reads: 3'b011, max_ratio: {2'd0, 2'd1, 2'd0}, depth: {3'd2, 3'd2, 3'd2}, mask: 1'b1},
     // vs1 and vs2 only, widening reductions spread vs2
-    RQ_PERM: '{reads: 3'b011, max_ratio: {2'd0, 2'd1, 2'd0}, mask: 1'b1},
+    RQ_PERM: '{reads: 3'b011, max_ratio: {2'd0, 2'd1, 2'd0}, depth: {3'd2, 3'd2, 3'd2}, mask: 1'b1},
     // Index and mask reads of the pre-pass and the data phase
-    RQ_LPX:  '{reads: 3'b001, max_ratio: {2'd0, 2'd0, 2'd0}, mask: 1'b1},
-    RQ_LDX:  '{reads: 3'b001, max_ratio: {2'd0, 2'd0, 2'd0}, mask: 1'b1},
+    RQ_LPX:  '{reads: 3'b001, max_ratio: {2'd0, 2'd0, 2'd0}, depth: {3'd2, 3'd2, 3'd2}, mask: 1'b1},
+    RQ_LDX:  '{reads: 3'b001, max_ratio: {2'd0, 2'd0, 2'd0}, depth: {3'd2, 3'd2, 3'd2}, mask: 1'b1},
     // Write permission of loads, mask bits only
-    RQ_LDW:  '{reads: 3'b000, max_ratio: {2'd0, 2'd0, 2'd0}, mask: 1'b1},
+    RQ_LDW:  '{reads: 3'b000, max_ratio: {2'd0, 2'd0, 2'd0}, depth: {3'd2, 3'd2, 3'd2}, mask: 1'b1},
     // Store data
-    RQ_STD:  '{reads: 3'b001, max_ratio: {2'd0, 2'd0, 2'd0}, mask: 1'b1}
+    RQ_STD:  '{reads: 3'b001, max_ratio: {2'd0, 2'd0, 2'd0}, depth: {3'd2, 3'd2, 3'd2}, mask: 1'b1}
   };
-  // verible-verilog-format: on
+  // verilog_format: on
 
   logic                   active_q;
 
   logic [     SLOT_W-1:0] head_slot    [   NUM_RQ];
   logic [   NumOpnds-1:0] need         [   NUM_RQ];
-  logic [     NUM_RQ-1:0] room;
-  logic [     NUM_RQ-1:0] yield_bid;
+  logic [   NumOpnds-1:0] yield_bid    [   NUM_RQ];
   logic [GROUP_IDX_W-1:0] need_group   [   NUM_RQ] [ NumOpnds];
   logic [   NumOpnds-1:0] grant        [   NUM_RQ];
 
@@ -120,10 +121,10 @@ module mvu_vrf
     /* verilator lint_on UNUSEDSIGNAL */
 
     mvu_vrf_collect #(
-      .QUEUE_DEPTH(QUEUE_DEPTH),
-      .READS      (Reads),
-      .MAX_RATIO  (RqTable[rq].max_ratio),
-      .MASK       (RqTable[rq].mask)
+      .READS    (Reads),
+      .MAX_RATIO(RqTable[rq].max_ratio),
+      .DEPTH    (RqTable[rq].depth),
+      .MASK     (RqTable[rq].mask)
     ) u_collect (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -133,7 +134,6 @@ module mvu_vrf
       .rq_i        (rq_i[rq]),
       .head_slot_o (head_slot[rq]),
       .need_o      (need[rq]),
-      .room_o      (room[rq]),
       .yield_o     (yield_bid[rq]),
       .need_group_o(need_group[rq]),
       .grant_i     (grant[rq]),
@@ -172,7 +172,6 @@ module mvu_vrf
     .slot_older_i(slot_older_i),
     .slot_i      (head_slot),
     .need_i      (need),
-    .room_i      (room),
     .yield_i     (yield_bid),
     .group_i     (need_group),
     .grant_o     (grant),

@@ -1,5 +1,6 @@
 // Oldest-slot-first pick for several resources at once, lower index on a tie.
-// A yielding requester gives way to every one that does not yield.
+// A requester that yields on a resource gives way there to every one that
+// does not.
 `include "mvu_assert.svh"
 
 module mvu_vrf_age_arb
@@ -12,35 +13,40 @@ module mvu_vrf_age_arb
   input  logic                 rst_ni,
   input  logic [NUM_SLOTS-1:0] slot_older_i[NUM_SLOTS],
   input  logic [   SLOT_W-1:0] slot_i      [  NUM_REQ],
-  input  logic [  NUM_REQ-1:0] yield_i,
+  input  logic [  NUM_REQ-1:0] yield_i     [  NUM_RES],
   input  logic [  NUM_REQ-1:0] bid_i       [  NUM_RES],
   output logic [  NUM_REQ-1:0] win_o       [  NUM_RES]
 );
 
-  logic [NUM_SLOTS-1:0] older_row[NUM_REQ];
-  logic [  NUM_REQ-1:0] beaten_by[NUM_REQ];
+  logic [NUM_SLOTS-1:0] older_row [NUM_REQ];
+  logic [  NUM_REQ-1:0] age_beaten[NUM_REQ];
+  logic [  NUM_REQ-1:0] beaten_by [NUM_RES] [NUM_REQ];
 
-  // Requester order, shared by every resource. Within one yield class q
-  // beats r when its slot is older, or when neither slot claims to be older
-  // and q has the lower index. Even an inconsistent age matrix then never
-  // gives two winners, at worst none.
+  // Requester order by age, shared by every resource: q beats r when its
+  // slot is older, or when neither slot claims to be older and q has the
+  // lower index. Even an inconsistent age matrix then never gives two
+  // winners, at worst none.
   always_comb begin
     for (int r = 0; r < NUM_REQ; r++) begin
       older_row[r] = slot_older_i[slot_i[r]];
     end
     for (int r = 0; r < NUM_REQ; r++) begin
       for (int q = 0; q < NUM_REQ; q++) begin
-        beaten_by[r][q] = (q != r) && ((yield_i[r] && !yield_i[q]) || (yield_i[r] == yield_i[q] &&
-            (older_row[r][slot_i[q]] || (!older_row[q][slot_i[r]] && q < r))));
+        age_beaten[r][q] = (q != r) &&
+            (older_row[r][slot_i[q]] || (!older_row[q][slot_i[r]] && q < r));
       end
     end
   end
 
-  // Winners per resource
+  // Winners per resource, age order within one yield class
   always_comb begin
     for (int res = 0; res < NUM_RES; res++) begin
       for (int r = 0; r < NUM_REQ; r++) begin
-        win_o[res][r] = bid_i[res][r] && (bid_i[res] & beaten_by[r]) == '0;
+        for (int q = 0; q < NUM_REQ; q++) begin
+          beaten_by[res][r][q] = (q != r) && ((yield_i[res][r] && !yield_i[res][q]) ||
+              (yield_i[res][r] == yield_i[res][q] && age_beaten[r][q]));
+        end
+        win_o[res][r] = bid_i[res][r] && (bid_i[res] & beaten_by[res][r]) == '0;
       end
     end
   end

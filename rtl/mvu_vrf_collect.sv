@@ -1,25 +1,20 @@
-// Operand collection for one requester. An accepted request bids for its
-// banks once its queue has room and waits in the collector for the reads it
-// lost. Every read lands, spread, in the queue entry being assembled, and the
-// beat is pushed the cycle after the last read with its mask window from the
-// v0 shadow. Only the operands, spreading and mask of the requester's row are
-// built. Room counts this cycle's pop, so two entries keep one beat per cycle
-// flowing while rq_ready stays registered. The unit's operand ready arrives
-// late, so the bids assume that the head beat leaves, and a grant that finds
-// no room after all is dropped and its reads asked for again. While the unit
-// holds its beat, such bids yield to every other requester.
+// Operand collection for one requester. Accepted requests wait in a row of
+// positions, oldest first, and each operand walks the positions with its own
+// pointer, so it can read ahead of the others by the depth of its queue. A
+// position is pushed to the unit, with its mask window and WAR release, once
+// every operand has passed it.
 `include "mvu_assert.svh"
 
 module mvu_vrf_collect
   import mvu_pkg::*;
 #(
   localparam int unsigned NumOpnds = 3,
-  parameter int unsigned QUEUE_DEPTH = 2,
   // Row of the requester table, operands in the order c, b, a. The defaults
   // are sized, because Verilator 5.052 takes an override of 1 for a default
   // of '1.
   parameter logic [NumOpnds-1:0] READS = {NumOpnds{1'b1}},
   parameter logic [NumOpnds-1:0][1:0] MAX_RATIO = {NumOpnds{2'd3}},
+  parameter logic [NumOpnds-1:0][2:0] DEPTH = {NumOpnds{3'd2}},
   parameter bit MASK = 1'b1,
   localparam int unsigned NumRead = 32'(READS[0]) + 32'(READS[1]) + 32'(READS[2]),
   // Operands leave packed, read operands only, because constant fields on a
@@ -38,8 +33,7 @@ module mvu_vrf_collect
   // Operand arbiter
   output logic [     SLOT_W-1:0] head_slot_o,
   output logic [   NumOpnds-1:0] need_o,
-  output logic                   room_o,
-  output logic                   yield_o,
+  output logic [   NumOpnds-1:0] yield_o,
   output logic [GROUP_IDX_W-1:0] need_group_o[NumOpnds],
   input  logic [   NumOpnds-1:0] grant_i,
 
@@ -59,6 +53,31 @@ module mvu_vrf_collect
   output rd_done_t                   rd_done_o
 );
 
+  // Queue sizes of the row
+  function automatic int unsigned deepest();
+    int unsigned depth = 2;
+    for (int opnd = 0; opnd < NumOpnds; opnd++) begin
+      if (READS[opnd] && 32'(DEPTH[opnd]) > depth) depth = 32'(DEPTH[opnd]);
+    end
+    return depth;
+  endfunction
+
+  function automatic int unsigned shallowest(input int unsigned none);
+    int unsigned depth = none;
+    for (int opnd = 0; opnd < NumOpnds; opnd++) begin
+      if (READS[opnd] && 32'(DEPTH[opnd]) < depth) depth = 32'(DEPTH[opnd]);
+    end
+    return depth;
+  endfunction
+
+  // One position more than the deepest operand queue, so a request can be
+  // taken every cycle while rq_ready is registered
+  localparam int unsigned Positions = deepest() + 1;
+  localparam int unsigned PosW = $clog2(Positions + 1);
+  // A pushed position has passed every operand, so it sits in the shallowest
+  // queue. A row without operands pushes any position.
+  localparam int unsigned MaskDepth = shallowest(Positions);
+  localparam int unsigned KeyW = PosW + 2;
   localparam int unsigned GroupShift = $clog2(GROUP_W);
   localparam int unsigned NumMaskWords = VLEN / MASK_STEP_W;
   localparam int unsigned MaskWordShift = $clog2(MASK_STEP_W);
@@ -68,164 +87,290 @@ module mvu_vrf_collect
     return flush_i.valid && flush_i.slots[slot];
   endfunction
 
-  // Collector
-  logic coll_valid_d, coll_valid_q;
-  op_req_t coll_req_q;
-  logic [NumOpnds-1:0] coll_pending_d, coll_pending_q;
-
-  // Beat stage
-  logic beat_valid_d, beat_valid_q;
-  // The destination fields are the sequencer's, so they pass unused
+  // Only the selectors of the request are read
   /* verilator lint_off UNUSEDSIGNAL */
-  op_req_t beat_req_q;
+  function automatic opnd_sel_t sel_of(input op_req_t req, input int unsigned opnd);
+    return (opnd == 0) ? req.a : (opnd == 1) ? req.b : req.c;
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic rq_ready_d, rq_ready_q;
+  // Positions. The destination fields are the sequencer's and the
+  // selectors of operands outside the row are never read, so synthesis
+  // keeps only what the row uses.
+  /* verilator lint_off UNUSEDSIGNAL */
+  op_req_t                     pos_req_q      [Positions];
+  op_req_t                     vis_req;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      [  Positions-1:0] dead_d;
+  logic      [  Positions-1:0] dead_q;
+  logic      [  Positions-1:0] flushed;
+  logic      [  Positions-1:0] load_at;
+  logic      [       PosW-1:0] occ_d;
+  logic      [       PosW-1:0] occ_q;
+  logic      [       PosW-1:0] vis_d;
+  logic      [       PosW-1:0] vis_q;
+  logic      [       PosW-1:0] vis_at;
+
+  logic                        rq_ready_d;
+  logic                        rq_ready_q;
   logic                        stall_q;
-  logic                        room_hold;
-  logic                        room_pop;
-  logic      [   NumOpnds-1:0] taken;
   logic                        accept;
-  op_req_t                     head;
-  opnd_sel_t                   head_sel       [NumOpnds];
-  logic                        head_live;
-  logic                        room;
-  logic      [   NumOpnds-1:0] pending;
-  logic      [   NumOpnds-1:0] remaining;
-  logic                        head_done;
-
+  logic                        accept_live;
+  logic                        pop;
   logic                        push;
-  // Only spread operands look at the collector's selectors
+  logic                        push_live;
+
+  // Operand walkers. Operands outside the row leave their bits unused.
+  logic      [       PosW-1:0] ptr            [ NumOpnds];
   /* verilator lint_off UNUSEDSIGNAL */
-  opnd_sel_t                   coll_sel       [NumOpnds];
+  logic      [   NumOpnds-1:0] present;
+  logic      [   NumOpnds-1:0] live;
+  logic      [   NumOpnds-1:0] wants_read;
+  logic      [   NumOpnds-1:0] room_bid;
+  logic      [   NumOpnds-1:0] handled;
   /* verilator lint_on UNUSEDSIGNAL */
-  opnd_sel_t                   beat_sel       [NumOpnds];
+  logic      [   NumOpnds-1:0] room;
+  logic      [   NumOpnds-1:0] candidate;
+  logic      [   NumOpnds-1:0] passed;
+  opnd_sel_t                   walk_sel       [ NumOpnds];
+  logic      [ BANK_IDX_W-1:0] walk_bank      [ NumOpnds];
+  logic      [       KeyW-1:0] walk_key       [ NumOpnds];
+  logic      [       KeyW+1:0] rank           [ NumOpnds];
+  logic      [       KeyW+1:0] group_rank     [ NumOpnds];
+
+  // Operand data and mask
   logic      [   NumOpnds-1:0] fill;
+  logic      [   NumOpnds-1:0] clear;
+  logic      [       PosW-1:0] fill_pos       [ NumOpnds];
   // Rows without operands leave the fill data unused
   /* verilator lint_off UNUSEDSIGNAL */
-  logic      [    GROUP_W-1:0] fill_data      [NumOpnds];
+  logic      [    GROUP_W-1:0] fill_data      [ NumOpnds];
   /* verilator lint_on UNUSEDSIGNAL */
   logic      [      DataW-1:0] fill_packed;
-  logic      [   NumOpnds-1:0] present;
-  logic      [MASK_STEP_W-1:0] beat_mask;
+  logic      [MASK_STEP_W-1:0] push_mask;
+  logic      [       PosW-1:0] push_pos;
   logic      [ NUM_GROUPS-1:0] release_groups;
 
-  // Head of the requester
   assign accept = rq_valid_i && rq_ready_q;
-  assign head = coll_valid_q ? coll_req_q : rq_i;
-  assign head_sel = '{head.a, head.b, head.c};
-  assign head_live = coll_valid_q ? !slot_flushed(
-      coll_req_q.slot
-  ) : (accept && !slot_flushed(
-      rq_i.slot
-  ));
+
+  assign accept_live = accept && !slot_flushed(rq_i.slot);
+  assign pop = vis_q != '0 && (dead_q[0] || opnd_ready_i);
 
   always_comb begin
-    for (int opnd = 0; opnd < NumOpnds; opnd++) begin
-      pending[opnd] = READS[opnd] && (coll_valid_q ? coll_pending_q[opnd] :
-          (head_sel[opnd].valid && head_sel[opnd].read));
-      need_group_o[opnd] = head_sel[opnd].group;
+    for (int pos = 0; pos < Positions; pos++) begin
+      flushed[pos] = dead_q[pos] || slot_flushed(pos_req_q[pos].slot);
+      load_at[pos] = accept_live && 32'(occ_q) == pos + 32'(pop);
     end
   end
 
-  // A request starts once the entry it will fill is free after this cycle.
-  // Its later reads land in the same entry, which stays free. Bids count on
-  // the head beat leaving, and grants are kept only with room.
-  assign head_slot_o = head.slot;
-  assign need_o = head_live ? pending : '0;
-  assign room_o = room_pop;
-  assign yield_o = stall_q && !room_hold;
-  assign taken = room ? grant_i : '0;
-  assign remaining = pending & ~taken;
-  assign head_done = head_live && room && remaining == '0;
+  // Operand walkers. Each operand of the row takes the positions in order,
+  // one per cycle, reading the banks for its own selector or passing a
+  // position it has no read for. A walker reads only into a free entry of
+  // its queue. The unit's opnd_ready arrives late, so bids count on the head
+  // leaving and a grant that finds no room is dropped.
+  for (genvar opnd = 0; opnd < NumOpnds; opnd++) begin : g_walk
+    if (READS[opnd]) begin : g_read
+      localparam logic [PosW-1:0] Depth = PosW'(DEPTH[opnd]);
+      logic [PosW-1:0] ptr_q;
+      logic [PosW-1:0] at;
+      logic            stored;
 
-  // Next state
-  assign coll_valid_d = head_live && !head_done;
-  assign coll_pending_d = remaining;
-  assign beat_valid_d = head_done;
-  assign rq_ready_d = !coll_valid_d;
+      assign ptr[opnd] = ptr_q;
+      assign at = ptr_q;
+      assign stored = at < occ_q;
+      assign walk_sel[opnd] = stored ? sel_of(pos_req_q[at], opnd) : sel_of(rq_i, opnd);
+      assign present[opnd] = stored || (at == occ_q && accept_live);
+      assign live[opnd] = stored ? !flushed[at] : 1'b1;
+      assign wants_read[opnd] = present[opnd] && live[opnd] && walk_sel[opnd].valid &&
+          walk_sel[opnd].read;
+      assign room[opnd] = at < Depth || pop;
+      assign room_bid[opnd] = at < Depth || vis_q != '0;
+      assign candidate[opnd] = wants_read[opnd] && room_bid[opnd];
+      assign walk_bank[opnd] = bank_of(walk_sel[opnd].group);
+      assign walk_key[opnd] = KeyW'({at, 1'b0}) + (walk_sel[opnd].group[0] ? KeyW'(0) : KeyW'(3));
+      assign handled[opnd] = present[opnd] && room[opnd] && (!wants_read[opnd] || grant_i[opnd]);
+      assign yield_o[opnd] = stall_q && at == Depth;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          ptr_q <= '0;
+        end else begin
+          ptr_q <= at + PosW'(handled[opnd]) - PosW'(pop);
+        end
+      end
+
+      `MVU_ASSERT(WalkerInQueue, ptr_q <= Depth && ptr_q <= occ_q, clk_i, rst_ni)
+      `MVU_ASSERT(GrantOnlyWithRoom, grant_i[opnd] |-> room_bid[opnd], clk_i, rst_ni)
+    end else begin : g_absent
+      assign ptr[opnd] = '0;
+      assign walk_sel[opnd] = '0;
+      assign present[opnd] = 1'b0;
+      assign live[opnd] = 1'b0;
+      assign wants_read[opnd] = 1'b0;
+      assign room[opnd] = 1'b0;
+      assign room_bid[opnd] = 1'b0;
+      assign candidate[opnd] = 1'b0;
+      assign walk_bank[opnd] = '0;
+      assign walk_key[opnd] = '0;
+      assign handled[opnd] = 1'b0;
+      assign yield_o[opnd] = 1'b0;
+    end
+  end
+
+  // Own bank conflicts. Only the group with the lowest key bids on a shared
+  // bank, and every operand that names it shares its read. An operand's key
+  // is twice its position plus three on the first group of a register, with
+  // the operand index below it, and a group takes the lowest key of the
+  // operands naming it, so the order holds among three walkers too.
+  always_comb begin
+    for (int opnd = 0; opnd < NumOpnds; opnd++) begin
+      rank[opnd] = {walk_key[opnd], 2'(opnd)};
+    end
+    for (int opnd = 0; opnd < NumOpnds; opnd++) begin
+      group_rank[opnd] = rank[opnd];
+      for (int other = 0; other < NumOpnds; other++) begin
+        if (candidate[other] && walk_sel[other].group == walk_sel[opnd].group &&
+            rank[other] < group_rank[opnd]) begin
+          group_rank[opnd] = rank[other];
+        end
+      end
+    end
+    for (int opnd = 0; opnd < NumOpnds; opnd++) begin
+      need_o[opnd] = candidate[opnd];
+      need_group_o[opnd] = walk_sel[opnd].group;
+      for (int other = 0; other < NumOpnds; other++) begin
+        if (candidate[other] && walk_bank[other] == walk_bank[opnd] &&
+            walk_sel[other].group != walk_sel[opnd].group &&
+            group_rank[other] < group_rank[opnd]) begin
+          need_o[opnd] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // A position is pushed once every walker has passed it, and its fills land
+  // in the same cycle. Pushes go in order, one per cycle.
+  always_comb begin
+    for (int opnd = 0; opnd < NumOpnds; opnd++) begin
+      passed[opnd] = !READS[opnd] || ptr[opnd] > vis_q;
+    end
+  end
+
+  // Every position may be visible in a row without operands
+  assign vis_at      = vis_q < PosW'(Positions) ? vis_q : '0;
+  assign push        = vis_q < occ_q && passed == '1;
+  assign vis_req     = pos_req_q[vis_at];
+  assign push_live   = push && !dead_q[vis_at] && !slot_flushed(vis_req.slot);
+  assign push_pos    = vis_q - PosW'(pop);
+
+  // The oldest step still collecting bids for the requester
+  assign head_slot_o = vis_q < occ_q ? vis_req.slot : rq_i.slot;
+
+  // Position contents move down with every pop, and a request lands behind
+  // the last one. Dead marks keep flushed positions from being presented.
+  always_comb begin
+    for (int pos = 0; pos < Positions; pos++) begin
+      if (pop && pos + 1 < Positions) begin
+        dead_d[pos] = flushed[(pos+1)%Positions];
+      end else begin
+        dead_d[pos] = flushed[pos];
+      end
+    end
+    dead_d &= ~load_at;
+  end
+
+  assign occ_d      = occ_q + PosW'(accept_live) - PosW'(pop);
+  assign vis_d      = vis_q + PosW'(push) - PosW'(pop);
+  assign rq_ready_d = 32'(occ_d) < Positions;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      coll_valid_q <= 1'b0;
-      coll_pending_q <= '0;
-      beat_valid_q <= 1'b0;
+      occ_q      <= '0;
+      vis_q      <= '0;
+      dead_q     <= '0;
       rq_ready_q <= 1'b0;
-      stall_q <= 1'b0;
+      stall_q    <= 1'b0;
     end else begin
-      coll_valid_q <= coll_valid_d;
-      coll_pending_q <= coll_pending_d;
-      beat_valid_q <= beat_valid_d;
+      occ_q      <= occ_d;
+      vis_q      <= vis_d;
+      dead_q     <= dead_d;
       rq_ready_q <= rq_ready_d;
-      stall_q <= opnd_valid_o && !opnd_ready_i;
+      stall_q    <= opnd_valid_o && !opnd_ready_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (accept) begin
-      coll_req_q <= rq_i;
-    end
-    if (head_done) begin
-      beat_req_q <= head;
+    for (int pos = 0; pos < Positions; pos++) begin
+      if (load_at[pos]) begin
+        pos_req_q[pos] <= rq_i;
+      end else if (pop && pos + 1 < Positions) begin
+        pos_req_q[pos] <= pos_req_q[(pos+1)%Positions];
+      end
     end
   end
 
   assign rq_ready_o = rq_ready_q;
-  assign coll_sel   = '{coll_req_q.a, coll_req_q.b, coll_req_q.c};
-  assign beat_sel   = '{beat_req_q.a, beat_req_q.b, beat_req_q.c};
 
-  // Operands of the row. A read is spread and written into the tail entry of
-  // the queue in the cycle after its grant, so the entry holds the operands
-  // of a request that takes several cycles to collect. Reuse operands are
-  // written at the push.
-  for (genvar opnd = 0; opnd < NumOpnds; opnd++) begin : g_opnd
+  // Operand fills. A read is spread and written into its entry in the cycle
+  // after its grant, and a reused group is spread from the last read of the
+  // same operand. An operand the request leaves out is cleared.
+  for (genvar opnd = 0; opnd < NumOpnds; opnd++) begin : g_fill
     if (READS[opnd]) begin : g_read
-      logic                 capture_valid_q;
-      logic [NUM_BANKS-1:0] capture_bank_q;
+      logic                 fill_q;
+      logic                 fill_read_q;
+      logic                 fill_zero_q;
+      logic [NUM_BANKS-1:0] fill_bank_q;
       logic [  GROUP_W-1:0] bank_raw;
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
-          capture_valid_q <= 1'b0;
+          fill_q <= 1'b0;
         end else begin
-          capture_valid_q <= taken[opnd];
+          fill_q <= handled[opnd];
         end
       end
 
-      // One-hot bank of the read
       always_ff @(posedge clk_i) begin
-        if (taken[opnd]) begin
-          capture_bank_q <= NUM_BANKS'(1) << bank_of(head_sel[opnd].group);
+        if (handled[opnd]) begin
+          fill_read_q <= wants_read[opnd];
+          fill_zero_q <= !live[opnd] || !walk_sel[opnd].valid;
+          fill_bank_q <= NUM_BANKS'(1) << walk_bank[opnd];
         end
       end
 
       always_comb begin
         bank_raw = '0;
         for (int bank = 0; bank < NUM_BANKS; bank++) begin
-          bank_raw |= capture_bank_q[bank] ? bank_data_i[bank] : '0;
+          bank_raw |= fill_bank_q[bank] ? bank_data_i[bank] : '0;
         end
       end
 
-      if (MAX_RATIO[opnd] != 2'd0) begin : g_spread
-        // Only the spreading fields of the selector are used
-        /* verilator lint_off UNUSEDSIGNAL */
-        opnd_sel_t               fill_sel;
-        /* verilator lint_on UNUSEDSIGNAL */
-        logic      [GROUP_W-1:0] reuse_q;
-        logic      [GROUP_W-1:0] raw;
+      // The entry filled now was passed in the previous cycle
+      assign fill_pos[opnd] = ptr[opnd] - PosW'(1) - PosW'(pop);
+      assign clear[opnd] = fill_q && fill_zero_q;
 
-        // A capture belongs to the request in the beat stage when there is
-        // one, and to the request in the collector otherwise
-        assign fill_sel = beat_valid_q ? beat_sel[opnd] : coll_sel[opnd];
-        assign raw = capture_valid_q ? bank_raw : reuse_q;
-        assign fill[opnd] = capture_valid_q ||
-            (beat_valid_q && beat_sel[opnd].valid && !beat_sel[opnd].read);
+      if (MAX_RATIO[opnd] != 2'd0) begin : g_spread
+        logic  [GROUP_W-1:0] reuse_q;
+        logic  [GROUP_W-1:0] raw;
+        vsew_e               eew_q;
+        logic  [        1:0] ratio_q;
+        logic  [        2:0] part_q;
+        logic                sext_q;
 
         always_ff @(posedge clk_i) begin
-          if (capture_valid_q) begin
+          if (handled[opnd]) begin
+            eew_q   <= walk_sel[opnd].eew;
+            ratio_q <= walk_sel[opnd].ratio;
+            part_q  <= walk_sel[opnd].part;
+            sext_q  <= walk_sel[opnd].sext;
+          end
+          if (fill_q && fill_read_q) begin
             reuse_q <= bank_raw;
           end
         end
+
+        assign raw = fill_read_q ? bank_raw : reuse_q;
+        assign fill[opnd] = fill_q && !fill_zero_q;
 
         mvu_vrf_spread #(
           .MAX_RATIO(int'(MAX_RATIO[opnd]))
@@ -233,77 +378,69 @@ module mvu_vrf_collect
           .clk_i   (clk_i),
           .rst_ni  (rst_ni),
           .valid_i (fill[opnd]),
-          .eew_i   (fill_sel.eew),
-          .ratio_i (fill_sel.ratio),
-          .part_i  (fill_sel.part),
-          .sext_i  (fill_sel.sext),
+          .eew_i   (eew_q),
+          .ratio_i (ratio_q),
+          .part_i  (part_q),
+          .sext_i  (sext_q),
           .group_i (raw),
           .spread_o(fill_data[opnd])
         );
       end else begin : g_plain
-        assign fill[opnd] = capture_valid_q;
+        assign fill[opnd] = fill_q && !fill_zero_q;
         assign fill_data[opnd] = bank_raw;
+
+        `MVU_ASSERT(PlainFillIsRead, fill[opnd] |-> fill_read_q, clk_i, rst_ni)
       end
 
-      assign present[opnd] = beat_sel[opnd].valid;
-
-      `MVU_ASSERT(CaptureOnlyRead, beat_valid_q && capture_valid_q |-> beat_sel[opnd].read, clk_i,
-                  rst_ni)
+      `MVU_ASSERT(FillBelowHead, fill_q |-> ptr[opnd] > PosW'(pop), clk_i, rst_ni)
     end else begin : g_absent
       assign fill[opnd] = 1'b0;
+      assign clear[opnd] = 1'b0;
+      assign fill_pos[opnd] = '0;
       assign fill_data[opnd] = '0;
-      assign present[opnd] = 1'b0;
     end
   end
 
-  // Mask window from v0. The base is a multiple of four, and the window runs
-  // to the end of the 32-element block holding it, with zeros after that. The
-  // block and the nibble are picked one-hot, decoded when the beat stage is
-  // loaded.
+  // Mask window from v0, taken when the position is pushed. The base is a
+  // multiple of four, and the window runs to the end of the 32-element block
+  // holding it, with zeros after that.
   if (MASK) begin : g_mask
-    logic [NumMaskWords-1:0] word_q;
-    logic [  NumNibbles-1:0] nibble_q;
+    logic [NumMaskWords-1:0] word_sel;
+    logic [  NumNibbles-1:0] nibble_sel;
     logic [ MASK_STEP_W-1:0] word;
 
-    always_ff @(posedge clk_i) begin
-      if (head_done) begin
-        word_q <= head.mask_valid ?
-            NumMaskWords'(1) << head.mask_base[ELEM_IDX_W-1:MaskWordShift] : '0;
-        nibble_q <= NumNibbles'(1) << head.mask_base[MaskWordShift-1:2];
-      end
-    end
-
     always_comb begin
+      word_sel = vis_req.mask_valid ?
+          NumMaskWords'(1) << vis_req.mask_base[ELEM_IDX_W-1:MaskWordShift] : '0;
+      nibble_sel = NumNibbles'(1) << vis_req.mask_base[MaskWordShift-1:2];
       word = '0;
       for (int index = 0; index < NumMaskWords; index++) begin
-        word |= word_q[index] ? v0_i[index*MASK_STEP_W+:MASK_STEP_W] : '0;
+        word |= word_sel[index] ? v0_i[index*MASK_STEP_W+:MASK_STEP_W] : '0;
       end
-      beat_mask = '0;
+      push_mask = '0;
       for (int nibble = 0; nibble < NumNibbles; nibble++) begin
-        beat_mask |= nibble_q[nibble] ? word >> (4 * nibble) : '0;
+        push_mask |= nibble_sel[nibble] ? word >> (4 * nibble) : '0;
       end
     end
   end else begin : g_no_mask
-    assign beat_mask = '0;
+    assign push_mask = '0;
   end
-
-  assign push = beat_valid_q && !slot_flushed(beat_req_q.slot);
 
   // Releases of last reads
   always_comb begin
     release_groups = '0;
     for (int opnd = 0; opnd < NumOpnds; opnd++) begin
-      if (READS[opnd] && beat_sel[opnd].valid && beat_sel[opnd].last) begin
-        release_groups[beat_sel[opnd].group] = 1'b1;
+      if (READS[opnd] && sel_of(vis_req, opnd).valid && sel_of(vis_req, opnd).last) begin
+        release_groups[sel_of(vis_req, opnd).group] = 1'b1;
       end
     end
-    if (MASK && beat_req_q.mask_valid && beat_req_q.mask_last) begin
-      release_groups[GROUP_IDX_W'(beat_req_q.mask_base>>GroupShift)] = 1'b1;
+    if (MASK && vis_req.mask_valid && vis_req.mask_last) begin
+      release_groups[GROUP_IDX_W'(vis_req.mask_base>>GroupShift)] = 1'b1;
     end
   end
 
-  assign rd_done_o.valid = push && release_groups != '0;
-  assign rd_done_o.slot = beat_req_q.slot;
+  assign rd_done_o.valid = push_live && release_groups != '0;
+  assign rd_done_o.slot = vis_req.slot;
   assign rd_done_o.release_groups = release_groups;
 
   // Read operands packed in the order a, b, c
@@ -320,30 +457,29 @@ module mvu_vrf_collect
   end
 
   mvu_vrf_opq #(
-    .DEPTH(QUEUE_DEPTH),
-    .READS(READS),
-    .MASK (MASK)
+    .READS     (READS),
+    .DEPTH     (DEPTH),
+    .MASK      (MASK),
+    .MASK_DEPTH(MaskDepth),
+    .POS_W     (PosW)
   ) u_opq (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .flush_i       (flush_i),
-    .fill_i        (fill),
-    .fill_data_i   (fill_packed),
-    .push_present_i(present),
-    .push_mask_i   (beat_mask),
-    .push_i        (push),
-    .push_slot_i   (beat_req_q.slot),
-    .push_ctx_i    (beat_req_q.ctx),
-    .pop_valid_o   (opnd_valid_o),
-    .pop_ready_i   (opnd_ready_i),
-    .pop_slot_o    (opnd_slot_o),
-    .pop_ctx_o     (opnd_ctx_o),
-    .pop_data_o    (opnd_data_o),
-    .pop_mask_o    (opnd_mask_o),
-    .room_o        (room),
-    .room_hold_o   (room_hold),
-    .room_pop_o    (room_pop)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .fill_i     (fill),
+    .clear_i    (clear),
+    .fill_pos_i (fill_pos),
+    .fill_data_i(fill_packed),
+    .mask_i     (push && MASK),
+    .mask_pos_i (push_pos),
+    .mask_data_i(push_mask),
+    .pop_i      (pop),
+    .data_o     (opnd_data_o),
+    .mask_o     (opnd_mask_o)
   );
+
+  assign opnd_valid_o = vis_q != '0 && !dead_q[0];
+  assign opnd_slot_o  = pos_req_q[0].slot;
+  assign opnd_ctx_o   = pos_req_q[0].ctx;
 
   // Requests stay inside the row
   for (genvar opnd = 0; opnd < NumOpnds; opnd++) begin : g_row_check
@@ -353,7 +489,7 @@ module mvu_vrf_collect
     /* verilator lint_off UNUSEDSIGNAL */
     opnd_sel_t sel;
     /* verilator lint_on UNUSEDSIGNAL */
-    assign sel = (opnd == 0) ? rq_i.a : (opnd == 1) ? rq_i.b : rq_i.c;
+    assign sel = sel_of(rq_i, opnd);
 
     // Each check is built only where the row can fail it, so no property
     // has a constant consequent
@@ -361,6 +497,7 @@ module mvu_vrf_collect
       `MVU_ASSERT(OperandInRow, !(accept && sel.valid), clk_i, rst_ni)
     end else begin : g_present
       `MVU_ASSERT(RatioInRow, accept && sel.valid |-> LegalRatios[sel.ratio], clk_i, rst_ni)
+      `MVU_ASSERT_INIT(DepthLegal, DEPTH[opnd] >= 3'd2)
       if (MAX_RATIO[opnd] == 2'd0) begin : g_plain
         `MVU_ASSERT(ReuseOnlySpread, !(accept && sel.valid && !sel.read), clk_i, rst_ni)
       end
@@ -370,10 +507,14 @@ module mvu_vrf_collect
   `MVU_ASSERT(MaskInRow, accept |-> !rq_i.mask_valid || MASK, clk_i, rst_ni)
   `MVU_ASSERT(MaskBaseAligned, accept && rq_i.mask_valid |-> rq_i.mask_base[1:0] == 2'b00, clk_i,
               rst_ni)
-  `MVU_ASSERT(AcceptOnlyWhenCollectorEmpty, accept |-> !coll_valid_q, clk_i, rst_ni)
-  `MVU_ASSERT(GrantOnlyWithRoom, grant_i != '0 |-> room_pop, clk_i, rst_ni)
-  `MVU_ASSERT(YieldOnlyAfterStall, yield_o |-> stall_q, clk_i, rst_ni)
-  `MVU_COVER(GrantDropped, grant_i != '0 && !room, clk_i, rst_ni)
+  `MVU_ASSERT(AcceptWithRoom, accept |-> 32'(occ_q) < Positions, clk_i, rst_ni)
+  `MVU_ASSERT(VisibleOccupied, vis_q <= occ_q, clk_i, rst_ni)
+  `MVU_ASSERT(PushInMaskQueue, push |-> 32'(push_pos) < MaskDepth, clk_i, rst_ni)
+  `MVU_ASSERT(YieldOnlyAfterStall, yield_o != '0 |-> stall_q, clk_i, rst_ni)
+  `MVU_COVER(GrantDropped, (grant_i & ~room) != '0, clk_i, rst_ni)
+  if (READS[1] && READS[2]) begin : g_read_ahead
+    `MVU_COVER(ReadAhead, ptr[1] > ptr[2] + PosW'(1), clk_i, rst_ni)
+  end
   // The sequencer withdraws a waiting request in the cycle its slot is flushed
   `MVU_ASSERT(RequestStable, rq_valid_i && !rq_ready_o && !slot_flushed(rq_i.slot
                              ) |=> rq_valid_i && $stable(rq_i) || slot_flushed($past(rq_i.slot)),

@@ -1,8 +1,8 @@
 // Operand arbiter: every bank goes to the oldest slot among the requesters
-// that still need a read from it and have room in their queues, one read per
-// bank per cycle. A yielding requester takes a bank only when no other one
-// bids for it. The winner's operands that name the same group all take that
-// one read.
+// that still need a read from it, one read per bank per cycle. A bid that
+// yields takes its bank only when no other requester bids for it. Each
+// requester bids for one group per bank, and all of its operands that name
+// that group take the one read.
 `include "mvu_assert.svh"
 
 module mvu_vrf_read_arb
@@ -15,8 +15,7 @@ module mvu_vrf_read_arb
   input  logic [  NUM_SLOTS-1:0] slot_older_i[NUM_SLOTS],
   input  logic [     SLOT_W-1:0] slot_i      [   NUM_RQ],
   input  logic [   NumOpnds-1:0] need_i      [   NUM_RQ],
-  input  logic [     NUM_RQ-1:0] room_i,
-  input  logic [     NUM_RQ-1:0] yield_i,
+  input  logic [   NumOpnds-1:0] yield_i     [   NUM_RQ],
   input  logic [GROUP_IDX_W-1:0] group_i     [   NUM_RQ][NumOpnds],
   output logic [   NumOpnds-1:0] grant_o     [   NUM_RQ],
   output logic [  NUM_BANKS-1:0] rd_en_o,
@@ -25,7 +24,7 @@ module mvu_vrf_read_arb
 
   logic [ BANK_IDX_W-1:0] opnd_bank [   NUM_RQ] [NumOpnds];
   logic [     NUM_RQ-1:0] wanted    [NUM_BANKS];
-  logic [     NUM_RQ-1:0] bid       [NUM_BANKS];
+  logic [     NUM_RQ-1:0] yield_bank[NUM_BANKS];
   logic [GROUP_IDX_W-1:0] bid_group [NUM_BANKS] [  NUM_RQ];
   logic [     NUM_RQ-1:0] win       [NUM_BANKS];
   logic [GROUP_IDX_W-1:0] read_group[NUM_BANKS];
@@ -40,16 +39,17 @@ module mvu_vrf_read_arb
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       wanted[bank] = '0;
+      yield_bank[bank] = '0;
       for (int rq = 0; rq < NUM_RQ; rq++) begin
         bid_group[bank][rq] = '0;
         for (int opnd = NumOpnds - 1; opnd >= 0; opnd--) begin
           if (need_i[rq][opnd] && opnd_bank[rq][opnd] == BANK_IDX_W'(bank)) begin
             wanted[bank][rq] = 1'b1;
             bid_group[bank][rq] = group_i[rq][opnd];
+            yield_bank[bank][rq] |= yield_i[rq][opnd];
           end
         end
       end
-      bid[bank] = wanted[bank] & room_i;
     end
   end
 
@@ -61,8 +61,8 @@ module mvu_vrf_read_arb
     .rst_ni      (rst_ni),
     .slot_older_i(slot_older_i),
     .slot_i      (slot_i),
-    .yield_i     (yield_i),
-    .bid_i       (bid),
+    .yield_i     (yield_bank),
+    .bid_i       (wanted),
     .win_o       (win)
   );
 
@@ -91,7 +91,11 @@ module mvu_vrf_read_arb
 
   for (genvar rq = 0; rq < NUM_RQ; rq++) begin : g_check
     `MVU_ASSERT(GrantOnlyNeeded, (grant_o[rq] & ~need_i[rq]) == '0, clk_i, rst_ni)
-    `MVU_ASSERT(GrantOnlyWithRoom, grant_o[rq] != '0 |-> room_i[rq], clk_i, rst_ni)
+    for (genvar opnd = 0; opnd < NumOpnds; opnd++) begin : g_opnd
+      `MVU_ASSERT(OneGroupPerBank,
+                  need_i[rq][opnd] |-> group_i[rq][opnd] == bid_group[opnd_bank[rq][opnd]][rq],
+                  clk_i, rst_ni)
+    end
   end
 
 endmodule

@@ -76,7 +76,7 @@ module mvu_vrf_write_arb
     .rst_ni      (rst_ni),
     .slot_older_i(slot_older_i),
     .slot_i      (port_slot),
-    .yield_i     ('0),
+    .yield_i     ('{default: '0}),
     .bid_i       (bid),
     .win_o       (win)
   );

@@ -11,7 +11,15 @@ module tb_vrf;
   // a), widest spread of a, b and c, and mask bits. A request never goes
   // beyond its row, because the register file builds nothing else.
   localparam bit [NumOpnds-1:0] RowReads[NUM_RQ] = '{
-      3'b011, 3'b111, 3'b111, 3'b011, 3'b011, 3'b001, 3'b001, 3'b000, 3'b001
+      3'b011,
+      3'b111,
+      3'b111,
+      3'b011,
+      3'b011,
+      3'b001,
+      3'b001,
+      3'b000,
+      3'b001
   };
   localparam int RowRatio[NUM_RQ][NumOpnds] = '{
       '{1, 3, 0},
@@ -25,6 +33,9 @@ module tb_vrf;
       '{0, 0, 0}
   };
   localparam bit RowMask[NUM_RQ] = '{default: 1'b1};
+  // Operand queue entries of the FMA's vs2, which reads up to two groups ahead
+  localparam int FmaRq = 2;
+  localparam int FmaAheadDepth = 4;
 
   localparam int LockNone = 0;
   localparam int LockRdDone = 1;
@@ -177,6 +188,9 @@ module tb_vrf;
   int                        reset_hold;
   int                        since_reset;
   int                        cyc;
+  int                        last_beat_cycle;
+  int                        flush_at;
+  logic      [NUM_SLOTS-1:0] flush_at_slots;
 
   // Counters for the summary
   int                        n_beats;
@@ -267,7 +281,8 @@ module tb_vrf;
     for (int k = 0; k < MASK_STEP_W; k++) begin
       int index;
       index = base + k;
-      if (index / MASK_STEP_W == base / MASK_STEP_W) bits[k] = model[index/GroupBits][index%GroupBits];
+      if (index / MASK_STEP_W == base / MASK_STEP_W)
+        bits[k] = model[index/GroupBits][index%GroupBits];
       else bits[k] = 1'b0;
     end
     return bits;
@@ -554,6 +569,7 @@ module tb_vrf;
     end
     for (int s = 0; s < NUM_SLOTS; s++) slot_refs[s] = 0;
     flush_drv = '0;
+    flush_at  = -1;
   endfunction
 
   // Observation of the cycle that just ended
@@ -709,6 +725,7 @@ module tb_vrf;
         drop_locks(rec, LockNone);
         slot_refs[rec.req.slot]--;
         n_beats++;
+        last_beat_cycle = now;
       end else if (opnd_valid[r] !== 1'b0 && opnd_valid[r] !== 1'b1) begin
         fail($sformatf("requester %0d operand valid unknown", r));
       end
@@ -758,6 +775,12 @@ module tb_vrf;
         end
       end
       exp_q[r] = keep;
+      keep = {};
+      foreach (directed_q[r][i]) begin
+        if (!slot_flushed(flush_drv, int'(directed_q[r][i].req.slot)))
+          keep.push_back(directed_q[r][i]);
+      end
+      directed_q[r] = keep;
       if (drv_valid[r] && slot_flushed(flush_drv, int'(drv_rec[r].req.slot))) begin
         drop_locks(drv_rec[r], LockNone);
         slot_refs[drv_rec[r].req.slot]--;
@@ -825,10 +848,16 @@ module tb_vrf;
     wdrv_valid[w] = 1;
   endfunction
 
-  function automatic void choose_flush();
+  function automatic void choose_flush(int next);
     int busy[$];
     int cut;
     flush_drv = '0;
+    if (flush_at == next) begin
+      flush_drv.valid = 1'b1;
+      flush_drv.slots = flush_at_slots;
+      flush_at = -1;
+      return;
+    end
     if (flush_gap > 0) begin
       flush_gap--;
       return;
@@ -845,7 +874,7 @@ module tb_vrf;
   endfunction
 
   function automatic void drive_next(int next, bit first_cycle);
-    choose_flush();
+    choose_flush(next);
     for (int r = 0; r < NUM_RQ; r++) begin
       if (!drv_valid[r]) generate_request(r, next, first_cycle);
       ready_drv[r] = !hold_ready[r] && chance(p_ready);
@@ -1301,8 +1330,9 @@ module tb_vrf;
       follow.req.a = random_sel(g, RowRatio[r][0]);
       if (RowMask[r] && (g < 2 || chance(30))) begin
         follow.req.mask_valid = 1'b1;
-        follow.req.mask_base = ELEM_IDX_W'(g * GroupBits + 4 * rnd((GroupBits - MASK_STEP_W) / 4 + 1));
-        follow.req.mask_last  = chance(50);
+        follow.req.mask_base =
+            ELEM_IDX_W'(g * GroupBits + 4 * rnd((GroupBits - MASK_STEP_W) / 4 + 1));
+        follow.req.mask_last = chance(50);
       end
       rec.follow = follow;
       rec.follow_rq = r;
@@ -1317,7 +1347,8 @@ module tb_vrf;
   // request must be accepted in the cycle it is presented and deliver its beat
   // two cycles later, which a queue too shallow for a registered rq_ready
   // cannot do.
-  function automatic beat_rec stream_request(int r, ref bit [NUM_BANKS-1:0] taken, input bit sparse);
+  function automatic beat_rec stream_request(int r, ref bit [NUM_BANKS-1:0] taken,
+                                             input bit sparse);
     beat_rec rec;
     rec = slot_request(rnd(NUM_SLOTS));
     for (int k = 0; k < NumOpnds; k++) begin
@@ -1416,9 +1447,9 @@ module tb_vrf;
       int base;
       int start;
       readers.shuffle();
-      held  = readers[0];
+      held = readers[0];
       other = readers[1];
-      bank  = rnd(NUM_BANKS);
+      bank = rnd(NUM_BANKS);
       slot_seq[1] = ++age_counter;
       slot_seq[2] = ++age_counter;
       hold_ready[held] = 1;
@@ -1437,7 +1468,7 @@ module tb_vrf;
         rec.req.a = read_sel(group_in_bank(bank, -1));
         rec.present_cycle = base + 4 + i;
         rec.expect_accept = base + 4 + i;
-        rec.expect_beat   = base + 6 + i;
+        rec.expect_beat = base + 6 + i;
         directed_q[other].push_back(rec);
       end
       while (drv_valid[other] || directed_q[other].size() != 0 || exp_q[other].size() != 0) begin
@@ -1447,6 +1478,268 @@ module tb_vrf;
       hold_ready[held] = 0;
       wait_idle(500);
       if (n_beats - start != length + 3) fail("stall round lost beats");
+    end
+  endtask
+
+  // Register groups of LMUL lmul whose every group shares its bank with the
+  // group at the same offset of the other
+  function automatic void pick_conflict_pair(int lmul, output int b_reg, output int c_reg);
+    int pairs[$];
+    for (int b = 0; b < 32; b += lmul) begin
+      for (int c = 0; c < 32; c += lmul) begin
+        bit same;
+        same = b != c;
+        for (int j = 0; j < 2 * lmul; j++) if (tb_bank(2 * b + j) != tb_bank(2 * c + j)) same = 0;
+        if (same) pairs.push_back(b * 32 + c);
+      end
+    end
+    if (pairs.size() == 0) fail("no conflicting register pair");
+    pairs.shuffle();
+    b_reg = pairs[0] / 32;
+    c_reg = pairs[0] % 32;
+  endfunction
+
+  // One FMA step: vs2 in b, the accumulator in c, now and then masked
+  function automatic beat_rec fma_step(int slot, int group_b, int group_c);
+    beat_rec rec;
+    rec = slot_request(slot);
+    rec.req.b = read_sel(group_b);
+    rec.req.b.last = chance(50);
+    rec.req.c = read_sel(group_c);
+    rec.req.c.last = chance(50);
+    if (chance(25)) begin
+      rec.req.mask_valid = 1'b1;
+      rec.req.mask_base  = ELEM_IDX_W'(random_mask_base());
+      rec.req.mask_last  = chance(50);
+    end
+    return rec;
+  endfunction
+
+  // Queues the steps of an instruction on the FMA requester from a cycle
+  // on, one per cycle, each with its expected acceptance and beat when
+  // timed
+  function automatic void queue_fma(int slot, int b_reg, int c_reg, int lmul, int first,
+                                    int beat_offset, inout int index);
+    for (int j = 0; j < 2 * lmul; j++) begin
+      beat_rec rec;
+      rec = fma_step(slot, 2 * b_reg + j, 2 * c_reg + j);
+      rec.present_cycle = first + index;
+      if (beat_offset >= 0) begin
+        rec.expect_accept = first + index;
+        rec.expect_beat   = first + index + beat_offset;
+      end
+      directed_q[FmaRq].push_back(rec);
+      index++;
+    end
+  endfunction
+
+  // vs2 and the accumulator in one bank at every step. The vs2 walker wins
+  // the first two reads and then stays two groups ahead, so only the first
+  // beat comes two cycles late and every later one follows a cycle apart,
+  // also across repeats of the instruction.
+  task automatic test_pair(int rounds);
+    for (int n = 0; n < rounds; n++) begin
+      int lmul;
+      int b_reg;
+      int c_reg;
+      int repeats;
+      int base;
+      int index;
+      int start;
+      lmul = chance(50) ? 4 : 2;
+      pick_conflict_pair(lmul, b_reg, c_reg);
+      repeats = 1 + rnd(3);
+      base = cyc + 3;
+      index = 0;
+      start = n_beats;
+      for (int k = 0; k < repeats; k++) begin
+        slot_seq[k] = ++age_counter;
+        queue_fma(k, b_reg, c_reg, lmul, base, 4, index);
+      end
+      wait_idle(200);
+      if (n_beats - start != index) fail("conflicting pair lost beats");
+    end
+  endtask
+
+  // The register-blocked vfmacc.vf kernel at LMUL 4: six accumulators take
+  // turns on two vs2 sources, all eight register groups in use. Two runs of
+  // different length cancel the start and drain, and the rate is counted in
+  // beats per cycle against one.
+  task automatic test_kernel(int allocations);
+    for (int n = 0; n < allocations; n++) begin
+      int regs[$];
+      int sources[2];
+      int accumulators[6];
+      int counts[2];
+      int span[2];
+      real rate;
+      for (int r = 0; r < 32; r += 4) regs.push_back(r);
+      regs.shuffle();
+      if (n == 0) regs = {0, 4, 8, 12, 16, 20, 24, 28};
+      sources = '{regs[0], regs[1]};
+      foreach (accumulators[a]) accumulators[a] = regs[2+a];
+      counts = '{48, 240};
+      foreach (counts[c]) begin
+        int base;
+        int index;
+        int start;
+        base  = cyc + 3;
+        index = 0;
+        start = n_beats;
+        for (int k = 0; k < counts[c]; k++) begin
+          int slot;
+          slot = k % NUM_SLOTS;
+          slot_seq[slot] = ++age_counter;
+          queue_fma(slot, sources[(k/6)%2], accumulators[k%6], 4, base, -1, index);
+        end
+        wait_idle(counts[c] * 40);
+        if (n_beats - start != index) fail("kernel lost beats");
+        span[c] = last_beat_cycle - base;
+      end
+      rate = 100.0 * real'((counts[1] - counts[0]) * 8) / real'(span[1] - span[0]);
+      $display(
+          "vrf kernel sources v%0d v%0d accumulators v%0d v%0d v%0d v%0d v%0d v%0d: %0.1f percent",
+          sources[0], sources[1], accumulators[0], accumulators[1], accumulators[2],
+          accumulators[3], accumulators[4], accumulators[5], rate);
+      if (rate < 90.0)
+        fail($sformatf("kernel at %0.1f percent of one beat per cycle, target 90", rate));
+    end
+  endtask
+
+  // The head waits for a read that an older requester keeps taking, while
+  // the next requests of the same requester are accepted and their vs2
+  // reads are made. Their accumulator reads share a bank with those vs2
+  // reads, so the beats follow a cycle apart after the wait only when vs2
+  // was read ahead.
+  task automatic test_ahead(int rounds);
+    int readers[$];
+    for (int r = 0; r < NUM_RQ; r++) if (RowReads[r][0] && r != FmaRq) readers.push_back(r);
+    for (int n = 0; n < rounds; n++) begin
+      int older;
+      int wait_len;
+      int bank_wait;
+      int bank_other;
+      int bank_first;
+      int base;
+      int start;
+      int free[$];
+      older = readers[rnd(readers.size())];
+      wait_len = 4 + rnd(6);
+      for (int b = 0; b < NUM_BANKS; b++) free.push_back(b);
+      free.shuffle();
+      bank_wait = free[0];
+      bank_other = free[1];
+      bank_first = free[2];
+      slot_seq[1] = ++age_counter;
+      slot_seq[2] = ++age_counter;
+      start = n_beats;
+      base = cyc + 3;
+      for (int i = 0; i < wait_len; i++) begin
+        beat_rec rec;
+        rec = slot_request(1);
+        rec.req.a = read_sel(group_in_bank(bank_wait, -1));
+        rec.present_cycle = base + i;
+        rec.expect_accept = base + i;
+        rec.expect_beat = base + i + 2;
+        directed_q[older].push_back(rec);
+      end
+      for (int i = 0; i < 4; i++) begin
+        beat_rec rec;
+        int group_b;
+        int group_c;
+        group_b = group_in_bank(i == 0 ? bank_first : bank_other, -1);
+        group_c = group_in_bank(i == 0 ? bank_wait : bank_other, group_b);
+        rec = fma_step(2, group_b, group_c);
+        rec.present_cycle = base + i;
+        rec.expect_accept = base + i;
+        rec.expect_beat = base + wait_len + 2 + i;
+        directed_q[FmaRq].push_back(rec);
+      end
+      wait_idle(200);
+      if (n_beats - start != wait_len + 4) fail("read-ahead round lost beats");
+    end
+  endtask
+
+  // A flush of the younger instructions while vs2 has read ahead into them,
+  // at every cycle of the stream. The older instruction keeps its timing,
+  // no flushed beat is delivered, and the requester then starts afresh.
+  task automatic test_flush_ahead(int rounds);
+    for (int n = 0; n < rounds; n++) begin
+      int b_reg;
+      int c_reg;
+      int base;
+      int index;
+      int start;
+      pick_conflict_pair(4, b_reg, c_reg);
+      for (int k = 0; k < 3; k++) slot_seq[k] = ++age_counter;
+      base  = cyc + 3;
+      index = 0;
+      start = n_beats;
+      queue_fma(0, b_reg, c_reg, 4, base, 4, index);
+      queue_fma(1, b_reg, c_reg, 4, base, -1, index);
+      queue_fma(2, b_reg, c_reg, 4, base, -1, index);
+      flush_at = base + 1 + n % 18;
+      flush_at_slots = 8'b0000_0110;
+      wait_idle(200);
+      if (n_beats - start < 8) fail("flush removed beats of the older instruction");
+
+      // A fresh stream after the flush
+      slot_seq[3] = ++age_counter;
+      base = cyc + 3;
+      index = 0;
+      start = n_beats;
+      queue_fma(3, b_reg, c_reg, 4, base, 4, index);
+      wait_idle(200);
+      if (n_beats - start != index) fail("stream after the flush lost beats");
+    end
+  endtask
+
+  // The FMA's unit holds its beat while vs2 has read ahead. Once its queues
+  // are full every bid it makes counts on a pop, so a younger requester
+  // reading any bank still gets one beat per cycle. Released, the held
+  // requester delivers the rest in order.
+  task automatic test_stall_ahead(int rounds, int length);
+    int readers[$];
+    for (int r = 0; r < NUM_RQ; r++) if (RowReads[r][0] && r != FmaRq) readers.push_back(r);
+    for (int n = 0; n < rounds; n++) begin
+      int other;
+      int b_reg;
+      int c_reg;
+      int base;
+      int index;
+      int start;
+      int hold_from;
+      other = readers[rnd(readers.size())];
+      pick_conflict_pair(4, b_reg, c_reg);
+      slot_seq[1] = ++age_counter;
+      slot_seq[2] = ++age_counter;
+      slot_seq[3] = ++age_counter;
+      base = cyc + 3;
+      index = 0;
+      start = n_beats;
+      queue_fma(1, b_reg, c_reg, 4, base, -1, index);
+      queue_fma(2, b_reg, c_reg, 4, base, -1, index);
+      hold_from = base + 3 + rnd(8);
+      while (cyc < hold_from) @(posedge clk);
+      hold_ready[FmaRq] = 1;
+      repeat (8) @(posedge clk);
+      if (prev_stall[FmaRq] != 1) fail("held FMA requester shows no beat");
+      for (int i = 0; i < length; i++) begin
+        beat_rec rec;
+        rec = slot_request(3);
+        rec.req.a = read_sel(group_in_bank(rnd(NUM_BANKS), -1));
+        rec.present_cycle = cyc + 3 + i;
+        rec.expect_accept = cyc + 3 + i;
+        rec.expect_beat = cyc + 5 + i;
+        directed_q[other].push_back(rec);
+      end
+      while (drv_valid[other] || directed_q[other].size() != 0 || exp_q[other].size() != 0) begin
+        @(posedge clk);
+        if (cyc - base > length + 200) fail("younger requester did not drain");
+      end
+      hold_ready[FmaRq] = 0;
+      wait_idle(500);
+      if (n_beats - start != index + length) fail("stalled read-ahead round lost beats");
     end
   endtask
 
@@ -1468,6 +1761,7 @@ module tb_vrf;
     void'($urandom(seed));
 
     cyc = 0;
+    last_beat_cycle = 0;
     age_counter = 0;
     for (int s = 0; s < NUM_SLOTS; s++) slot_seq[s] = ++age_counter;
     clear_state();
@@ -1527,9 +1821,29 @@ module tb_vrf;
         test_stall(100, 12);
       end
       "stream": begin
-        p_ready = 100;
+        p_ready  = 100;
         p_spread = 50;
         test_stream(64);
+      end
+      "pair": begin
+        p_ready = 100;
+        test_pair(100);
+      end
+      "kernel": begin
+        p_ready = 100;
+        test_kernel(8);
+      end
+      "ahead": begin
+        p_ready = 100;
+        test_ahead(100);
+      end
+      "flush_ahead": begin
+        p_ready = 100;
+        test_flush_ahead(72);
+      end
+      "stall_ahead": begin
+        p_ready = 100;
+        test_stall_ahead(60, 12);
       end
       default: fail({"unknown test ", test});
     endcase
