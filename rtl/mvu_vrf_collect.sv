@@ -115,7 +115,6 @@ module mvu_vrf_collect
   logic                        rq_ready_q;
   logic                        stall_q;
   logic                        accept;
-  logic                        accept_live;
   logic                        pop;
   logic                        push;
   logic                        push_live;
@@ -136,7 +135,8 @@ module mvu_vrf_collect
   logic      [ BANK_IDX_W-1:0] walk_bank      [ NumOpnds];
   logic      [       KeyW-1:0] walk_key       [ NumOpnds];
   logic      [       KeyW+1:0] rank           [ NumOpnds];
-  logic      [       KeyW+1:0] group_rank     [ NumOpnds];
+  logic      [   NumOpnds-1:0] below          [ NumOpnds];
+  logic      [   NumOpnds-1:0] same_group     [ NumOpnds];
 
   // Operand data and mask
   logic      [   NumOpnds-1:0] fill;
@@ -153,13 +153,12 @@ module mvu_vrf_collect
 
   assign accept = rq_valid_i && rq_ready_q;
 
-  assign accept_live = accept && !slot_flushed(rq_i.slot);
   assign pop = vis_q != '0 && (dead_q[0] || opnd_ready_i);
 
   always_comb begin
     for (int pos = 0; pos < Positions; pos++) begin
       flushed[pos] = dead_q[pos] || slot_flushed(pos_req_q[pos].slot);
-      load_at[pos] = accept_live && 32'(occ_q) == pos + 32'(pop);
+      load_at[pos] = accept && 32'(occ_q) == pos + 32'(pop);
     end
   end
 
@@ -167,7 +166,9 @@ module mvu_vrf_collect
   // one per cycle, reading the banks for its own selector or passing a
   // position it has no read for. A walker reads only into a free entry of
   // its queue. The unit's opnd_ready arrives late, so bids count on the head
-  // leaving and a grant that finds no room is dropped.
+  // leaving and a grant that finds no room is dropped. A position flushed in
+  // this cycle may still take its read, because the flush stays off the bid
+  // path for timing, and the data goes to a dead entry.
   for (genvar opnd = 0; opnd < NumOpnds; opnd++) begin : g_walk
     if (READS[opnd]) begin : g_read
       localparam logic [PosW-1:0] Depth = PosW'(DEPTH[opnd]);
@@ -179,8 +180,8 @@ module mvu_vrf_collect
       assign at = ptr_q;
       assign stored = at < occ_q;
       assign walk_sel[opnd] = stored ? sel_of(pos_req_q[at], opnd) : sel_of(rq_i, opnd);
-      assign present[opnd] = stored || (at == occ_q && accept_live);
-      assign live[opnd] = stored ? !flushed[at] : 1'b1;
+      assign present[opnd] = stored || (at == occ_q && accept);
+      assign live[opnd] = stored ? !dead_q[at] : 1'b1;
       assign wants_read[opnd] = present[opnd] && live[opnd] && walk_sel[opnd].valid &&
           walk_sel[opnd].read;
       assign room[opnd] = at < Depth || pop;
@@ -195,7 +196,7 @@ module mvu_vrf_collect
         if (!rst_ni) begin
           ptr_q <= '0;
         end else begin
-          ptr_q <= at + PosW'(handled[opnd]) - PosW'(pop);
+          ptr_q <= handled[opnd] ? at + PosW'(1) - PosW'(pop) : at - PosW'(pop);
         end
       end
 
@@ -217,31 +218,34 @@ module mvu_vrf_collect
     end
   end
 
-  // Own bank conflicts. Only the group with the lowest key bids on a shared
+  // Own bank conflicts. Only the group of the lowest key bids on a shared
   // bank, and every operand that names it shares its read. An operand's key
   // is twice its position plus three on the first group of a register, with
-  // the operand index below it, and a group takes the lowest key of the
-  // operands naming it, so the order holds among three walkers too.
+  // the operand index below it, so the order holds among three walkers too.
+  // All pairs are compared at once to keep the bids shallow.
   always_comb begin
     for (int opnd = 0; opnd < NumOpnds; opnd++) begin
       rank[opnd] = {walk_key[opnd], 2'(opnd)};
     end
     for (int opnd = 0; opnd < NumOpnds; opnd++) begin
-      group_rank[opnd] = rank[opnd];
       for (int other = 0; other < NumOpnds; other++) begin
-        if (candidate[other] && walk_sel[other].group == walk_sel[opnd].group &&
-            rank[other] < group_rank[opnd]) begin
-          group_rank[opnd] = rank[other];
-        end
+        below[opnd][other] = candidate[opnd] && rank[opnd] < rank[other];
+        same_group[opnd][other] = walk_sel[opnd].group == walk_sel[other].group;
       end
     end
     for (int opnd = 0; opnd < NumOpnds; opnd++) begin
       need_o[opnd] = candidate[opnd];
       need_group_o[opnd] = walk_sel[opnd].group;
       for (int other = 0; other < NumOpnds; other++) begin
-        if (candidate[other] && walk_bank[other] == walk_bank[opnd] &&
-            walk_sel[other].group != walk_sel[opnd].group &&
-            group_rank[other] < group_rank[opnd]) begin
+        // The group of opnd keeps the bank when one of its operands ranks
+        // below the rival
+        logic kept;
+        kept = 1'b0;
+        for (int mate = 0; mate < NumOpnds; mate++) begin
+          kept |= (mate == opnd || same_group[mate][opnd]) && below[mate][other];
+        end
+        if (other != opnd && candidate[other] && walk_bank[other] == walk_bank[opnd] &&
+            !same_group[other][opnd] && !kept) begin
           need_o[opnd] = 1'b0;
         end
       end
@@ -276,10 +280,10 @@ module mvu_vrf_collect
         dead_d[pos] = flushed[pos];
       end
     end
-    dead_d &= ~load_at;
+    dead_d = (dead_d & ~load_at) | (load_at & {Positions{slot_flushed(rq_i.slot)}});
   end
 
-  assign occ_d      = occ_q + PosW'(accept_live) - PosW'(pop);
+  assign occ_d      = occ_q + PosW'(accept) - PosW'(pop);
   assign vis_d      = vis_q + PosW'(push) - PosW'(pop);
   assign rq_ready_d = 32'(occ_d) < Positions;
 
@@ -330,12 +334,12 @@ module mvu_vrf_collect
         end
       end
 
+      // Taken every cycle and used only after a pass, which keeps the grant
+      // off their inputs
       always_ff @(posedge clk_i) begin
-        if (handled[opnd]) begin
-          fill_read_q <= wants_read[opnd];
-          fill_zero_q <= !live[opnd] || !walk_sel[opnd].valid;
-          fill_bank_q <= NUM_BANKS'(1) << walk_bank[opnd];
-        end
+        fill_read_q <= wants_read[opnd];
+        fill_zero_q <= !live[opnd] || !walk_sel[opnd].valid;
+        fill_bank_q <= NUM_BANKS'(1) << walk_bank[opnd];
       end
 
       always_comb begin
@@ -358,12 +362,10 @@ module mvu_vrf_collect
         logic                sext_q;
 
         always_ff @(posedge clk_i) begin
-          if (handled[opnd]) begin
-            eew_q   <= walk_sel[opnd].eew;
-            ratio_q <= walk_sel[opnd].ratio;
-            part_q  <= walk_sel[opnd].part;
-            sext_q  <= walk_sel[opnd].sext;
-          end
+          eew_q   <= walk_sel[opnd].eew;
+          ratio_q <= walk_sel[opnd].ratio;
+          part_q  <= walk_sel[opnd].part;
+          sext_q  <= walk_sel[opnd].sext;
           if (fill_q && fill_read_q) begin
             reuse_q <= bank_raw;
           end
