@@ -33,9 +33,8 @@ module tb_vrf;
       '{0, 0, 0}
   };
   localparam bit RowMask[NUM_RQ] = '{default: 1'b1};
-  // Operand queue entries of the FMA's vs2, which reads up to two groups ahead
+  // The FMA requester, whose vs2 reads up to two groups ahead
   localparam int FmaRq = 2;
-  localparam int FmaAheadDepth = 4;
 
   localparam int LockNone = 0;
   localparam int LockRdDone = 1;
