@@ -1605,6 +1605,64 @@ module tb_vrf;
     end
   endtask
 
+  // vs2 and an accumulator of LMUL lmul meet in a bank at some offset
+  function automatic bit banks_meet(int b_reg, int c_reg, int lmul);
+    for (int j = 0; j < 2 * lmul; j++) if (tb_bank(2 * b_reg + j) == tb_bank(2 * c_reg + j)) return 1;
+    return 0;
+  endfunction
+
+  // The kernel on one vs2/accumulator pairing: vs2 stays in one register
+  // group and goes into the paired accumulator on every fourth instruction
+  // and into three fillers that share no bank with vs2 in between. Every
+  // pairing of the conflict table is run each way round, and the rate is
+  // timed as in the kernel test.
+  task automatic test_pairs(int lmul);
+    string missed;
+    missed = "";
+    for (int b_reg = 0; b_reg < 32; b_reg += lmul) begin
+      for (int c_reg = 0; c_reg < 32; c_reg += lmul) begin
+        int fillers[$];
+        int counts[2];
+        int span[2];
+        real rate;
+        bit listed;
+        listed = b_reg != c_reg;
+        for (int j = 0; j < 2 * lmul; j++) if (tb_bank(2 * b_reg + j) != tb_bank(2 * c_reg + j)) listed = 0;
+        if (!listed) continue;
+        for (int k = 1; k < 32 / lmul && fillers.size() < 3; k++) begin
+          int candidate;
+          candidate = (c_reg + k * lmul) % 32;
+          if (candidate != b_reg && !banks_meet(b_reg, candidate, lmul)) fillers.push_back(candidate);
+        end
+        if (fillers.size() < 3) fail("too few fillers");
+        counts = '{48, 240};
+        foreach (counts[c]) begin
+          int base;
+          int index;
+          int start;
+          base  = cyc + 3;
+          index = 0;
+          start = n_beats;
+          for (int k = 0; k < counts[c]; k++) begin
+            int slot;
+            slot = k % NUM_SLOTS;
+            slot_seq[slot] = ++age_counter;
+            queue_fma(slot, b_reg, k % 4 == 0 ? c_reg : fillers[k%4-1], lmul, base, -1, index);
+          end
+          wait_idle(counts[c] * 40);
+          if (n_beats - start != index) fail("pairing kernel lost beats");
+          span[c] = last_beat_cycle - base;
+        end
+        rate = 100.0 * real'((counts[1] - counts[0]) * 2 * lmul) / real'(span[1] - span[0]);
+        $display("vrf pairs LMUL %0d vs2 v%0d accumulator v%0d fillers v%0d v%0d v%0d: %0.1f percent",
+                 lmul, b_reg, c_reg, fillers[0], fillers[1], fillers[2], rate);
+        if (rate < 90.0) missed = {missed, $sformatf(" v%0d/v%0d %0.1f", b_reg, c_reg, rate)};
+      end
+    end
+    if (missed != "")
+      fail({"pairings under 90 percent of one beat per cycle (vs2/accumulator percent):", missed});
+  endtask
+
   // The head waits for a read that an older requester keeps taking, while
   // the next requests of the same requester are accepted and their vs2
   // reads are made. Their accumulator reads share a bank with those vs2
@@ -1831,6 +1889,14 @@ module tb_vrf;
       "kernel": begin
         p_ready = 100;
         test_kernel(8);
+      end
+      "pairs_m4": begin
+        p_ready = 100;
+        test_pairs(4);
+      end
+      "pairs_m2": begin
+        p_ready = 100;
+        test_pairs(2);
       end
       "ahead": begin
         p_ready = 100;
