@@ -41,37 +41,41 @@ module mvu_vrf
 
   // Requester table. Each row gives the operands a requester reads, the
   // widest spread of each (log2 of the width ratio), the entries of each
-  // operand's queue and whether it takes mask bits. Only what a row names is
+  // operand's queue, the operands that may copy a group from their own
+  // queue and whether it takes mask bits. Only what a row names is
   // built, and a request outside its row fails an assertion in the
   // collector. Operand fields are in the order c, b, a.
   typedef struct packed {
     logic [NumOpnds-1:0]      reads;
     logic [NumOpnds-1:0][1:0] max_ratio;
     logic [NumOpnds-1:0][2:0] depth;
+    logic [NumOpnds-1:0]      copy;
     logic                     mask;
   } rq_row_t;
 
   // Two entries give one beat per cycle in lockstep. The FMA's vs2 queue
   // holds two more, so vs2 can run two groups ahead of the accumulator when
-  // both sit in one bank.
+  // both sit in one bank, and vs2 copies a group it still holds, so a vs2
+  // shared by the instructions of a kernel at LMUL 2 and below stops
+  // reading the banks.
   // verilog_format: off
   localparam rq_row_t RqTable[NUM_RQ] = '{
     // vs1 of widening and narrowing forms, vs2 of vzext and vsext up to vf8
-    RQ_IALU: '{reads: 3'b011, max_ratio: {2'd0, 2'd3, 2'd1}, depth: {3'd2, 3'd2, 3'd2}, mask: 1'b1},
+    RQ_IALU: '{reads: 3'b011, max_ratio: {2'd0, 2'd3, 2'd1}, depth: {3'd2, 3'd2, 3'd2}, copy: 3'b000, mask: 1'b1},
     // Widening multiplies and multiply-adds, addend or accumulator in c
-    RQ_IMUL: '{reads: 3'b111, max_ratio: {2'd0, 2'd1, 2'd1}, depth: {3'd2, 3'd2, 3'd2}, mask: 1'b1},
-    RQ_FMA:  '{reads: 3'b111, max_ratio: {2'd0, 2'd1, 2'd1}, depth: {3'd2, 3'd4, 3'd2}, mask: 1'b1},
+    RQ_IMUL: '{reads: 3'b111, max_ratio: {2'd0, 2'd1, 2'd1}, depth: {3'd2, 3'd2, 3'd2}, copy: 3'b000, mask: 1'b1},
+    RQ_FMA:  '{reads: 3'b111, max_ratio: {2'd0, 2'd1, 2'd1}, depth: {3'd2, 3'd4, 3'd2}, copy: 3'b010, mask: 1'b1},
     // Widening conversions spread vs2
-    RQ_FDIV: '{reads: 3'b011, max_ratio: {2'd0, 2'd1, 2'd0}, depth: {3'd2, 3'd2, 3'd2}, mask: 1'b1},
+    RQ_FDIV: '{reads: 3'b011, max_ratio: {2'd0, 2'd1, 2'd0}, depth: {3'd2, 3'd2, 3'd2}, copy: 3'b000, mask: 1'b1},
     // vs1 and vs2 only, widening reductions spread vs2
-    RQ_PERM: '{reads: 3'b011, max_ratio: {2'd0, 2'd1, 2'd0}, depth: {3'd2, 3'd2, 3'd2}, mask: 1'b1},
+    RQ_PERM: '{reads: 3'b011, max_ratio: {2'd0, 2'd1, 2'd0}, depth: {3'd2, 3'd2, 3'd2}, copy: 3'b000, mask: 1'b1},
     // Index and mask reads of the pre-pass and the data phase
-    RQ_LPX:  '{reads: 3'b001, max_ratio: {2'd0, 2'd0, 2'd0}, depth: {3'd2, 3'd2, 3'd2}, mask: 1'b1},
-    RQ_LDX:  '{reads: 3'b001, max_ratio: {2'd0, 2'd0, 2'd0}, depth: {3'd2, 3'd2, 3'd2}, mask: 1'b1},
+    RQ_LPX:  '{reads: 3'b001, max_ratio: {2'd0, 2'd0, 2'd0}, depth: {3'd2, 3'd2, 3'd2}, copy: 3'b000, mask: 1'b1},
+    RQ_LDX:  '{reads: 3'b001, max_ratio: {2'd0, 2'd0, 2'd0}, depth: {3'd2, 3'd2, 3'd2}, copy: 3'b000, mask: 1'b1},
     // Write permission of loads, mask bits only
-    RQ_LDW:  '{reads: 3'b000, max_ratio: {2'd0, 2'd0, 2'd0}, depth: {3'd2, 3'd2, 3'd2}, mask: 1'b1},
+    RQ_LDW:  '{reads: 3'b000, max_ratio: {2'd0, 2'd0, 2'd0}, depth: {3'd2, 3'd2, 3'd2}, copy: 3'b000, mask: 1'b1},
     // Store data
-    RQ_STD:  '{reads: 3'b001, max_ratio: {2'd0, 2'd0, 2'd0}, depth: {3'd2, 3'd2, 3'd2}, mask: 1'b1}
+    RQ_STD:  '{reads: 3'b001, max_ratio: {2'd0, 2'd0, 2'd0}, depth: {3'd2, 3'd2, 3'd2}, copy: 3'b000, mask: 1'b1}
   };
   // verilog_format: on
 
@@ -124,6 +128,7 @@ module mvu_vrf
       .READS    (Reads),
       .MAX_RATIO(RqTable[rq].max_ratio),
       .DEPTH    (RqTable[rq].depth),
+      .COPY     (RqTable[rq].copy),
       .MASK     (RqTable[rq].mask)
     ) u_collect (
       .clk_i       (clk_i),
@@ -139,6 +144,8 @@ module mvu_vrf
       .grant_i     (grant[rq]),
       .bank_data_i (bank_data),
       .v0_i        (v0_q),
+      .wr_en_i     (bank_wr_en),
+      .wr_group_i  (bank_wr_group),
       .opnd_valid_o(opnd_valid_o[rq]),
       .opnd_ready_i(opnd_ready_i[rq]),
       .opnd_slot_o (opnd_o[rq].slot),

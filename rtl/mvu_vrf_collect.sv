@@ -15,6 +15,9 @@ module mvu_vrf_collect
   parameter logic [NumOpnds-1:0] READS = {NumOpnds{1'b1}},
   parameter logic [NumOpnds-1:0][1:0] MAX_RATIO = {NumOpnds{2'd3}},
   parameter logic [NumOpnds-1:0][2:0] DEPTH = {NumOpnds{3'd2}},
+  // Operands that copy a plain read of their group from the head entry of
+  // their own queue
+  parameter logic [NumOpnds-1:0] COPY = {NumOpnds{1'b0}},
   parameter bit MASK = 1'b1,
   localparam int unsigned NumRead = 32'(READS[0]) + 32'(READS[1]) + 32'(READS[2]),
   // Operands leave packed, read operands only, because constant fields on a
@@ -42,6 +45,13 @@ module mvu_vrf_collect
   input logic [GROUP_W-1:0] bank_data_i[NUM_BANKS],
   /* verilator lint_on UNUSEDSIGNAL */
   input logic [   VLEN-1:0] v0_i,
+
+  // Bank writes, which make a held copy stale. Rows without copies leave
+  // them unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input logic [  NUM_BANKS-1:0] wr_en_i,
+  input logic [GROUP_IDX_W-1:0] wr_group_i[NUM_BANKS],
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Operand queue and releases
   output logic                       opnd_valid_o,
@@ -125,6 +135,8 @@ module mvu_vrf_collect
   logic      [   NumOpnds-1:0] present;
   logic      [   NumOpnds-1:0] live;
   logic      [   NumOpnds-1:0] wants_read;
+  logic      [   NumOpnds-1:0] copy_hit;
+  logic      [   NumOpnds-1:0] copy;
   logic      [   NumOpnds-1:0] room_bid;
   logic      [   NumOpnds-1:0] handled;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -142,6 +154,10 @@ module mvu_vrf_collect
   logic      [   NumOpnds-1:0] fill;
   logic      [   NumOpnds-1:0] clear;
   logic      [       PosW-1:0] fill_pos       [ NumOpnds];
+  // Rows without copies leave the copied data unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      [    GROUP_W-1:0] copy_data      [ NumOpnds];
+  /* verilator lint_on UNUSEDSIGNAL */
   // Rows without operands leave the fill data unused
   /* verilator lint_off UNUSEDSIGNAL */
   logic      [    GROUP_W-1:0] fill_data      [ NumOpnds];
@@ -186,10 +202,12 @@ module mvu_vrf_collect
           walk_sel[opnd].read;
       assign room[opnd] = at < Depth || pop;
       assign room_bid[opnd] = at < Depth || vis_q != '0;
-      assign candidate[opnd] = wants_read[opnd] && room_bid[opnd];
+      assign candidate[opnd] = wants_read[opnd] && !copy_hit[opnd] && room_bid[opnd];
       assign walk_bank[opnd] = bank_of(walk_sel[opnd].group);
       assign walk_key[opnd] = KeyW'({at, 1'b0}) + (walk_sel[opnd].group[0] ? KeyW'(0) : KeyW'(3));
-      assign handled[opnd] = present[opnd] && room[opnd] && (!wants_read[opnd] || grant_i[opnd]);
+      assign handled[opnd] = present[opnd] && room[opnd] &&
+          (!wants_read[opnd] || copy_hit[opnd] || grant_i[opnd]);
+      assign copy[opnd] = handled[opnd] && copy_hit[opnd];
       assign yield_o[opnd] = stall_q && at == Depth;
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -214,6 +232,8 @@ module mvu_vrf_collect
       assign walk_bank[opnd] = '0;
       assign walk_key[opnd] = '0;
       assign handled[opnd] = 1'b0;
+      assign copy_hit[opnd] = 1'b0;
+      assign copy[opnd] = 1'b0;
       assign yield_o[opnd] = 1'b0;
     end
   end
@@ -330,7 +350,7 @@ module mvu_vrf_collect
         if (!rst_ni) begin
           fill_q <= 1'b0;
         end else begin
-          fill_q <= handled[opnd];
+          fill_q <= handled[opnd] && !copy[opnd];
         end
       end
 
@@ -347,6 +367,95 @@ module mvu_vrf_collect
         for (int bank = 0; bank < NUM_BANKS; bank++) begin
           bank_raw |= fill_bank_q[bank] ? bank_data_i[bank] : '0;
         end
+      end
+
+      // Copies from the head. A walker with a full queue may copy the head
+      // entry into its top entry as the head leaves, when the head holds a
+      // plain read of the same group. This is the case of a vs2 shared by
+      // consecutive instructions at LMUL 2 and below once vs2 leads by two
+      // groups, and such a vs2 then leaves the banks to the accumulator. An
+      // entry turns stale at any bank write of its group from the cycle of
+      // its read on, because the bank returns the old word when both meet,
+      // so a position that the scoreboard let in after that write reads the
+      // banks again.
+      if (COPY[opnd]) begin : g_copy
+        localparam int unsigned Depth = 32'(DEPTH[opnd]);
+        localparam int unsigned Offset = (opnd > 0 ? 32'(READS[0]) : 0) +
+            (opnd > 1 ? 32'(READS[1]) : 0);
+
+        logic [Depth-1:0] held_q;
+        logic [Depth-1:0] held_d;
+        logic [Depth-1:0] stale_q;
+        logic [Depth-1:0] stale_d;
+        logic [Depth-1:0] written;
+        logic             walk_written;
+        logic             fill_plain_q;
+        logic [ PosW-1:0] pass_pos;
+
+        assign pass_pos = ptr[opnd] - PosW'(pop);
+
+        always_ff @(posedge clk_i) begin
+          fill_plain_q <= walk_sel[opnd].ratio == 2'd0;
+        end
+
+        always_comb begin
+          walk_written = 1'b0;
+          for (int bank = 0; bank < NUM_BANKS; bank++) begin
+            walk_written |= wr_en_i[bank] && wr_group_i[bank] == walk_sel[opnd].group;
+          end
+          for (int pos = 0; pos < Depth; pos++) begin
+            written[pos] = 1'b0;
+            for (int bank = 0; bank < NUM_BANKS; bank++) begin
+              written[pos] |= wr_en_i[bank] &&
+                  wr_group_i[bank] == sel_of(pos_req_q[pos], opnd).group;
+            end
+          end
+        end
+
+        assign copy_hit[opnd] = wants_read[opnd] && walk_sel[opnd].ratio == 2'd0 &&
+            32'(ptr[opnd]) == Depth && held_q[0] && !stale_q[0] &&
+            sel_of(pos_req_q[0], opnd).group == walk_sel[opnd].group;
+        assign copy_data[opnd] = opnd_data_o[Offset*GROUP_W+:GROUP_W];
+
+        // Marks move down with a pop like the entries. The walker's entry
+        // takes its pass and the entry filled now takes its fill.
+        always_comb begin
+          for (int pos = 0; pos < Depth; pos++) begin
+            if (pop) begin
+              held_d[pos]  = pos + 1 < Depth ? held_q[(pos+1)%Depth] : 1'b0;
+              stale_d[pos] = pos + 1 < Depth ? stale_q[(pos+1)%Depth] || written[(pos+1)%Depth] :
+                  1'b0;
+            end else begin
+              held_d[pos]  = held_q[pos];
+              stale_d[pos] = stale_q[pos] || written[pos];
+            end
+          end
+          for (int pos = 0; pos < Depth; pos++) begin
+            if (fill_q && 32'(fill_pos[opnd]) == pos) begin
+              held_d[pos] = fill_read_q && !fill_zero_q && fill_plain_q;
+            end
+            if (handled[opnd] && 32'(pass_pos) == pos) begin
+              held_d[pos]  = copy[opnd];
+              stale_d[pos] = walk_written;
+            end
+          end
+        end
+
+        always_ff @(posedge clk_i or negedge rst_ni) begin
+          if (!rst_ni) begin
+            held_q  <= '0;
+            stale_q <= '0;
+          end else begin
+            held_q  <= held_d;
+            stale_q <= stale_d;
+          end
+        end
+
+        `MVU_ASSERT(HeldBelowWalker, (held_q >> ptr[opnd]) == '0, clk_i, rst_ni)
+        `MVU_ASSERT(CopyWithPop, copy[opnd] |-> pop, clk_i, rst_ni)
+      end else begin : g_no_copy
+        assign copy_hit[opnd]  = 1'b0;
+        assign copy_data[opnd] = '0;
       end
 
       // The entry filled now was passed in the previous cycle
@@ -366,7 +475,9 @@ module mvu_vrf_collect
           ratio_q <= walk_sel[opnd].ratio;
           part_q  <= walk_sel[opnd].part;
           sext_q  <= walk_sel[opnd].sext;
-          if (fill_q && fill_read_q) begin
+          if (copy[opnd]) begin
+            reuse_q <= copy_data[opnd];
+          end else if (fill_q && fill_read_q) begin
             reuse_q <= bank_raw;
           end
         end
@@ -461,6 +572,7 @@ module mvu_vrf_collect
   mvu_vrf_opq #(
     .READS     (READS),
     .DEPTH     (DEPTH),
+    .COPY      (COPY),
     .MASK      (MASK),
     .MASK_DEPTH(MaskDepth),
     .POS_W     (PosW)
@@ -471,6 +583,7 @@ module mvu_vrf_collect
     .clear_i    (clear),
     .fill_pos_i (fill_pos),
     .fill_data_i(fill_packed),
+    .copy_i     (copy),
     .mask_i     (push && MASK),
     .mask_pos_i (push_pos),
     .mask_data_i(push_mask),

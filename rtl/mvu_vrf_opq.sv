@@ -11,6 +11,7 @@ module mvu_vrf_opq
   // Sized defaults, because Verilator 5.052 takes an override of 1 for '1
   parameter logic [NumOpnds-1:0] READS = {NumOpnds{1'b1}},
   parameter logic [NumOpnds-1:0][2:0] DEPTH = {NumOpnds{3'd2}},
+  parameter logic [NumOpnds-1:0] COPY = {NumOpnds{1'b0}},
   parameter bit MASK = 1'b1,
   parameter int unsigned MASK_DEPTH = 2,
   parameter int unsigned POS_W = 2,
@@ -29,6 +30,8 @@ module mvu_vrf_opq
   input logic [   NumOpnds-1:0] clear_i,
   input logic [      POS_W-1:0] fill_pos_i [NumOpnds],
   input logic [      DataW-1:0] fill_data_i,
+  // Copies of the head into the top entry as the head leaves
+  input logic [   NumOpnds-1:0] copy_i,
   input logic                   mask_i,
   input logic [      POS_W-1:0] mask_pos_i,
   input logic [MASK_STEP_W-1:0] mask_data_i,
@@ -51,6 +54,7 @@ module mvu_vrf_opq
 
       logic [GROUP_W-1:0] data_q[Depth];
       logic [  Depth-1:0] load;
+      logic [  Depth-1:0] take;
       logic [  Depth-1:0] zero;
       logic [  Depth-1:0] shift;
       logic [  Depth-1:0] hold;
@@ -60,16 +64,18 @@ module mvu_vrf_opq
       always_comb begin
         for (int pos = 0; pos < Depth; pos++) begin
           load[pos]  = fill_i[opnd] && 32'(fill_pos_i[opnd]) == pos;
+          take[pos]  = COPY[opnd] && copy_i[opnd] && pos + 1 == Depth;
           zero[pos]  = clear_i[opnd] && 32'(fill_pos_i[opnd]) == pos;
-          shift[pos] = !load[pos] && !zero[pos] && pop_i && pos + 1 < Depth;
-          hold[pos]  = !load[pos] && !zero[pos] && !shift[pos];
+          shift[pos] = !load[pos] && !take[pos] && !zero[pos] && pop_i && pos + 1 < Depth;
+          hold[pos]  = !load[pos] && !take[pos] && !zero[pos] && !shift[pos];
         end
       end
 
       always_ff @(posedge clk_i) begin
         for (int pos = 0; pos < Depth; pos++) begin
           data_q[pos] <= ({GROUP_W{load[pos]}} & fill_data_i[Offset*GROUP_W+:GROUP_W]) |
-              ({GROUP_W{shift[pos]}} & data_q[(pos+1)%Depth]) | ({GROUP_W{hold[pos]}} & data_q[pos]);
+              ({GROUP_W{take[pos]}} & data_q[0]) | ({GROUP_W{shift[pos]}} & data_q[(pos+1)%Depth]) |
+              ({GROUP_W{hold[pos]}} & data_q[pos]);
         end
       end
 
@@ -78,6 +84,9 @@ module mvu_vrf_opq
       `MVU_ASSERT(FillInQueue, fill_i[opnd] || clear_i[opnd] |-> 32'(fill_pos_i[opnd]) < Depth,
                   clk_i, rst_ni)
       `MVU_ASSERT(FillOrClear, !(fill_i[opnd] && clear_i[opnd]), clk_i, rst_ni)
+      `MVU_ASSERT(CopyWithPop, copy_i[opnd] |-> pop_i, clk_i, rst_ni)
+      `MVU_ASSERT(CopyApart, copy_i[opnd] && (fill_i[opnd] || clear_i[opnd]) |->
+                  32'(fill_pos_i[opnd]) + 1 != Depth, clk_i, rst_ni)
     end
   end
 
