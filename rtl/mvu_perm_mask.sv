@@ -1,9 +1,10 @@
 // Mask engine of the permutation unit: mask logic, vcpop, vfirst, vmsbf,
 // vmsif, vmsof, viota, vid and the scalar moves. A stepper walks each
 // instruction in order, one operand request per mask group (256 mask bits)
-// or per destination group for viota and vid. Each operand beat is computed
-// on arrival into a single write register, and a group whose enables split
-// bytes leaves as a byte-enabled full write followed by 32-bit mask runs.
+// or per destination group for viota and vid. Each operand beat is held in
+// an operand register and computed from there into a single write register,
+// and a group whose enables split bytes leaves as a byte-enabled full write
+// followed by 32-bit mask runs.
 `include "mvu_assert.svh"
 
 module mvu_perm_mask
@@ -339,30 +340,44 @@ module mvu_perm_mask
   assign rq_valid_o = rq_valid_q;
   assign rq_o = rq_q;
 
-  // Operand beats, computed as they arrive
+  // Operand beats, registered on arrival and computed in the next cycle
 
-  entry_t                           beat;
-  logic   [             SLOT_W-1:0] beat_slot;
-  logic                             beat_slot_valid;
-  logic   [$clog2(BeatSlots+1)-1:0] beat_slots_count;
-  logic   [              StepW-1:0] beat_step;
-  logic                             beat_first;
-  logic                             beat_take;
-  logic                             w_free;
+  entry_t                             beat;
+  logic     [             SLOT_W-1:0] beat_slot;
+  logic                               beat_slot_valid;
+  logic     [$clog2(BeatSlots+1)-1:0] beat_slots_count;
+  logic                               beat_first;
+  logic                               beat_take;
+  logic                               w_free;
 
-  logic   [             CountW-1:0] run_count_q;
-  logic                             run_found_q;
-  logic   [         ELEM_IDX_W-1:0] run_first_q;
-  logic   [             CountW-1:0] count_out;
-  logic                             found_out;
-  logic   [         ELEM_IDX_W-1:0] first_out;
+  logic                               op_valid_q;
+  perm_op_e                           op_op_q;
+  vsew_e                              op_sew_q;
+  logic                               op_vm_q;
+  logic     [             VREG_W-1:0] op_vd_q;
+  logic     [             SLOT_W-1:0] op_slot_q;
+  logic     [              StepW-1:0] op_step_q;
+  logic                               op_final_q;
+  logic     [             LimitW-1:0] op_limit_q;
+  logic     [            GROUP_W-1:0] op_a_q;
+  logic     [            GROUP_W-1:0] op_b_q;
+  logic     [        MASK_STEP_W-1:0] op_mask_q;
+  logic                               op_free;
+  logic                               op_advance;
 
-  logic                             s_write;
-  logic   [            GROUP_W-1:0] s_payload;
-  logic   [                    8:0] s_edge;
-  logic   [        GROUP_BYTES-1:0] s_be;
-  logic   [         NumWindows-1:0] s_windows;
-  logic                             s_full;
+  logic     [             CountW-1:0] run_count_q;
+  logic                               run_found_q;
+  logic     [         ELEM_IDX_W-1:0] run_first_q;
+  logic     [             CountW-1:0] count_out;
+  logic                               found_out;
+  logic     [         ELEM_IDX_W-1:0] first_out;
+
+  logic                               s_write;
+  logic     [            GROUP_W-1:0] s_payload;
+  logic     [                    8:0] s_edge;
+  logic     [        GROUP_BYTES-1:0] s_be;
+  logic     [         NumWindows-1:0] s_windows;
+  logic                               s_full;
 
   // The slot of every issued step is queued, so the next beat's table entry
   // is read from registers instead of from opnd_i.slot, which arrives late
@@ -383,24 +398,55 @@ module mvu_perm_mask
   );
 
   assign beat = table_q[beat_slot];
-  assign beat_step = opnd_i.ctx[StepW-1:0];
-  assign beat_first = (beat_step == '0);
-  assign opnd_ready_o = w_free;
+  assign opnd_ready_o = op_free;
   assign beat_take = opnd_valid_i && opnd_ready_o;
-  assign scalar_taken = beat_take && beat.kind == KIND_FROM_SCALAR;
+
+  // Operand register. The operands reach the unit late in the cycle, too
+  // late for the popcount and lookup of a whole step behind them.
+  assign op_free = !op_valid_q || w_free;
+  assign op_advance = op_valid_q && w_free;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      op_valid_q <= 1'b0;
+    end else if (op_free) begin
+      op_valid_q <= beat_take;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (beat_take) begin
+      op_op_q <= beat.op;
+      op_sew_q <= beat.sew;
+      op_vm_q <= beat.vm;
+      op_vd_q <= beat.vd;
+      op_slot_q <= opnd_i.slot;
+      op_step_q <= opnd_i.ctx[StepW-1:0];
+      op_final_q <= opnd_i.ctx[CtxFinal];
+      op_limit_q <= opnd_i.ctx[CtxLimit+:LimitW];
+      op_a_q <= opnd_i.a;
+      op_b_q <= opnd_i.b;
+      op_mask_q <= opnd_i.mask;
+    end
+  end
+
+  // The scalar of vmv.s.x and vfmv.s.f is read when its beat leaves the
+  // operand register, so the next one may be dispatched only after that
+  assign scalar_taken = op_advance && op_op_q inside {PERM_MV_S_X, PERM_FMV_S_F};
+  assign beat_first   = (op_step_q == '0);
 
   mvu_perm_mask_step #(
       .StepW (StepW),
       .CountW(CountW)
   ) u_step (
-      .op_i     (beat.op),
-      .sew_i    (beat.sew),
-      .vm_i     (beat.vm),
-      .limit_i  (opnd_i.ctx[CtxLimit+:LimitW]),
-      .step_i   (beat_step),
-      .a_i      (opnd_i.a),
-      .b_i      (opnd_i.b),
-      .mask_i   (opnd_i.mask),
+      .op_i     (op_op_q),
+      .sew_i    (op_sew_q),
+      .vm_i     (op_vm_q),
+      .limit_i  (op_limit_q),
+      .step_i   (op_step_q),
+      .a_i      (op_a_q),
+      .b_i      (op_b_q),
+      .mask_i   (op_mask_q),
       .scalar_i (scalar_q),
       .count_i  (beat_first ? '0 : run_count_q),
       .found_i  (beat_first ? 1'b0 : run_found_q),
@@ -421,7 +467,7 @@ module mvu_perm_mask
       run_count_q <= '0;
       run_found_q <= 1'b0;
       run_first_q <= '0;
-    end else if (beat_take) begin
+    end else if (op_advance) begin
       run_count_q <= count_out;
       run_found_q <= found_out;
       run_first_q <= first_out;
@@ -551,9 +597,9 @@ module mvu_perm_mask
       w_full_q <= 1'b0;
       w_windows_q <= '0;
     end else if (w_free) begin
-      w_valid_q <= beat_take;
-      w_write_q <= beat_take && s_write;
-      w_final_q <= beat_take && opnd_i.ctx[CtxFinal];
+      w_valid_q <= op_advance;
+      w_write_q <= op_advance && s_write;
+      w_final_q <= op_advance && op_final_q;
       w_full_q <= s_full;
       w_windows_q <= s_windows;
     end else if (w_fire) begin
@@ -563,10 +609,10 @@ module mvu_perm_mask
   end
 
   always_ff @(posedge clk_i) begin
-    if (beat_take) begin
-      w_op_q <= beat.op;
-      w_slot_q <= opnd_i.slot;
-      w_group_q <= {beat.vd, 1'b0} + GROUP_IDX_W'(beat_step);
+    if (op_advance) begin
+      w_op_q <= op_op_q;
+      w_slot_q <= op_slot_q;
+      w_group_q <= {op_vd_q, 1'b0} + GROUP_IDX_W'(op_step_q);
       w_payload_q <= s_payload;
       w_edge_q <= s_edge;
       w_be_q <= s_be;
@@ -687,6 +733,7 @@ module mvu_perm_mask
               rst_ni)
   `MVU_ASSERT(StepsOutFit, step_issue |-> steps_out_q != '1, clk_i, rst_ni)
   `MVU_ASSERT(StepsOutDrain, w_drain |-> steps_out_q != '0, clk_i, rst_ni)
-  `MVU_ASSERT(IdleQuiet, idle_o |-> !rq_valid_o && !w_valid_q && !cpl_valid_o, clk_i, rst_ni)
+  `MVU_ASSERT(IdleQuiet, idle_o |-> !rq_valid_o && !op_valid_q && !w_valid_q && !cpl_valid_o,
+              clk_i, rst_ni)
 
 endmodule
