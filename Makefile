@@ -53,10 +53,16 @@ clean:
 
 SYN_BUILD := $(abspath $(BUILD))/syn
 SYN_CORES ?= 2
-PNR_UNITS ?= mvu_issue mvu_seq mvu_vrf mvu_ialu mvu_lsu_addr mvu_lsu_data
 
-# Units past 40,000 cells are laid out at a reduced size
+# Units up to 40,000 cells are laid out whole, larger ones by their lane or
+# engine modules or at a reduced depth. mvu_seq has neither, so its run
+# stops at the cell check.
+PNR_UNITS ?= mvu_perm_mask mvu_ialu_lane mvu_imul_lane mvu_perm_move mvu_perm_red \
+	mvu_vrf_lane mvu_fdiv_lane mvu_issue mvu_lsu_addr mvu_fma_lane mvu_lsu_data mvu_seq
 PNR_SIZE_mvu_lsu_data := ROB_DEPTH 16
+
+comma := ,
+space := $(subst ,, )
 
 ORFS = nice make --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_BUILD) \
@@ -86,6 +92,8 @@ synth-%: syn-copy-%
 # A unit still past 40,000 cells after synthesis stops here, because its
 # layout would take hours and most of the machine's memory
 pnr-%: syn-copy-%
+	rm -rf $(foreach dir,logs objects reports results,$(SYN_BUILD)/$(dir)/asap7/$*) \
+		$(SYN_BUILD)/pnr_$*.txt
 	$(call ORFS,$*) DESIGN_SIZE="$(PNR_SIZE_$*)" synth
 	cells=$$(awk '/ cells$$/ { print $$1; exit }' $(SYN_BUILD)/reports/asap7/$*/base/synth_stat.txt); \
 	test $$cells -le 40000 || { echo "$*: $$cells cells, past 40,000 at this size"; exit 1; }
@@ -93,5 +101,10 @@ pnr-%: syn-copy-%
 	$(call ORFS,$*) DESIGN_SIZE="$(PNR_SIZE_$*)" run RUN_SCRIPT=$(CURDIR)/syn/report.tcl \
 		RUN_LOG_NAME_STEM=report REPORT_FILE=$(SYN_BUILD)/pnr_$*.txt
 
-.PHONY: synth pnr
+# Cells, area, slack per corner, DRC count and routing of every unit laid out
+pnr-table:
+	python3 syn/pnr_table.py $(SYN_BUILD) $(foreach unit,$(PNR_UNITS),$(unit)$(if \
+		$(PNR_SIZE_$(unit)),:$(subst $(space),$(comma),$(strip $(PNR_SIZE_$(unit))))))
+
+.PHONY: synth pnr pnr-table
 .NOTPARALLEL: pnr
