@@ -686,16 +686,19 @@ that holds the selected element. Gather and compress reads never carry
 
 The mask engine steps one mask group (256 bits) per request for the mask
 logic, ``vcpop``, ``vfirst`` and ``vmsbf``/``vmsif``/``vmsof``, and one
-destination group per request for ``viota`` and ``vid``. A running count, a
-found bit and the first index are carried from step to step. A masked mask
-result reads v0 as operand b. An unmasked mask result is written as whole
-bytes with byte enables, plus one ``WR_MASK`` run when the body ends inside a
-byte. A masked ``vmsbf``, ``vmsif`` or ``vmsof`` writes one ``WR_MASK`` run for
-every 32-bit window with an enabled bit, so it takes up to eight writes per
-group. The scalar of ``vmv.s.x`` and ``vfmv.s.f`` has one register, so
-dispatch to the engine waits until that beat has been computed. A vl 0
-instruction completes only after the steps of older instructions are written.
-Scalar results travel with the completion.
+destination group per request for ``viota`` and ``vid``. Each operand beat
+is first held in an operand register and computed in the next cycle into the
+write register, because the operands reach the unit too late in the cycle for
+a whole step's popcount and lookup. A running count, a found bit and the first
+index are carried from step to step. A masked mask result reads v0 as
+operand b. An unmasked mask result is written as whole bytes with byte
+enables, plus one ``WR_MASK`` run when the body ends inside a byte. A
+masked ``vmsbf``, ``vmsif`` or ``vmsof`` writes one ``WR_MASK`` run for every
+32-bit window with an enabled bit, so it takes up to eight writes per group.
+The scalar of ``vmv.s.x`` and ``vfmv.s.f`` has one register, so dispatch to
+the engine waits until that beat has been computed. A vl 0 instruction
+completes only after the steps of older instructions are written. Scalar
+results travel with the completion.
 
 Unordered reduction tree
 ========================
