@@ -974,3 +974,58 @@ unit that grows more than a tenth past its share is redesigned before it lands.
 Four FP64-capable FMA lanes and four full-rate 64 x 64 integer multipliers
 take more than a third of the block. Layout runs unit by unit, and a unit past
 40,000 cells is laid out by its lane or engine modules or at a reduced depth.
+
+Layout
+======
+
+Each unit is laid out alone with the OpenROAD flow on ASAP7 (``make pnr``),
+from the same flow configuration and constraint file as its synthesis. A unit
+of up to 40,000 cells is laid out whole. A larger one is laid out by the
+module it repeats, by its engines, or at a reduced depth, because a layout of
+50,000 cells or more takes hours and most of the machine's memory.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 45
+
+   * - Unit
+     - Laid out as
+   * - ``mvu_issue``, ``mvu_lsu_addr``
+     - the whole unit
+   * - ``mvu_fma``, ``mvu_imul``, ``mvu_fdiv``, ``mvu_ialu``
+     - one lane (``mvu_fma_lane``, ``mvu_imul_lane``, ``mvu_fdiv_lane``,
+       ``mvu_ialu_lane``)
+   * - ``mvu_vrf``
+     - one lane slice with its four banks (``mvu_vrf_lane``)
+   * - ``mvu_perm``
+     - its three engines (``mvu_perm_red``, ``mvu_perm_move``,
+       ``mvu_perm_mask``)
+   * - ``mvu_lsu_data``
+     - the whole unit with a 16-entry reorder buffer (``ROB_DEPTH`` 16)
+   * - ``mvu_seq``
+     - not laid out, because it has neither lanes nor a depth to reduce
+
+The core is a square at 40 % utilization, and the register-file macros are
+placed with a 2 um halo. The clock tree is built by the flow, and every check
+after it uses the propagated clock.
+
+Port timing is the same for every unit. An input arrives at most 500 ps and
+at least 50 ps after the clock edge, and an output must be valid 500 ps
+before the next edge and held 0 ps after it. These delays are counted from
+the clock pin of one of the unit's own registers instead of from the clock
+port. A neighbouring unit hangs on the same clock tree, so its launch edge
+arrives as late as ours does. Counted from the port, every input that goes
+straight into a register would need hold buffers for the whole insertion
+delay.
+
+A layout passes when all of the following hold:
+
+* The detailed router leaves no DRC violation.
+* Every signal net with two or more pins has a wire.
+* Setup and hold slack are zero or more at the slow corner (WC) and at the
+  fast corner (BC), with the extracted parasitics.
+
+``make pnr-table`` reads each unit's report into one row (cells, area, setup
+and hold slack per corner, DRC count, unrouted nets). It fails when a report
+is missing, when a section of it is missing, or when it cannot parse a line,
+so a layout that did not finish never reads as a pass.

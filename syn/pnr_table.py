@@ -14,6 +14,7 @@ HEADER = re.compile(r"^(\S+) (routed|synthesized), core_clock period (\d+) ps$")
 CELLS_HEADER = re.compile(r"^unit\s+cells\s+area \(um2\)$")
 CELLS_ROW = re.compile(r"^(\S+)\s+(\d+)\s+(\d+\.\d)$")
 DRC = re.compile(r"^Router DRC violations: (\d+)$")
+UNROUTED = re.compile(r"^Unrouted nets: (\d+)$")
 CORNER = re.compile(r"^Corner (\w+): worst setup slack (-?\d+\.\d) ps, worst hold slack (-?\d+\.\d) ps$")
 VERDICT = re.compile(r"^(PASSED|FAILED)$")
 
@@ -57,6 +58,11 @@ def read_report(path, unit):
             if not match:
                 return None, f"line {number} unparsed: {line!r}"
             found["drc"] = int(match.group(1))
+        elif line.startswith("Unrouted"):
+            match = UNROUTED.match(line)
+            if not match:
+                return None, f"line {number} unparsed: {line!r}"
+            found["unrouted"] = int(match.group(1))
         elif line.startswith("Corner "):
             match = CORNER.match(line)
             if not match:
@@ -67,7 +73,7 @@ def read_report(path, unit):
             if not match:
                 return None, f"line {number} unparsed: {line!r}"
             found["verdict"] = match.group(1)
-    missing = [key for key in ["state", "cells", "drc", "verdict"] + CORNERS if key not in found]
+    missing = [key for key in ["state", "cells", "drc", "unrouted", "verdict"] + CORNERS if key not in found]
     if missing:
         return None, "no " + ", ".join(missing) + " in the report"
     return found, None
@@ -80,7 +86,7 @@ def main():
     columns = ["unit", "size", "cells", "area (um2)"]
     for corner in CORNERS:
         columns += [f"{corner} setup (ps)", f"{corner} hold (ps)"]
-    columns += ["DRC", "routed"]
+    columns += ["DRC", "unrouted nets", "routed"]
     rows = []
     problems = []
     for argument in sys.argv[2:]:
@@ -101,10 +107,10 @@ def main():
         for corner in CORNERS:
             row += [f"{value:+.1f}" for value in found[corner]]
         routed = found["state"] == "routed"
-        row += [str(found["drc"]), "yes" if routed else "no"]
+        row += [str(found["drc"]), str(found["unrouted"]), "yes" if routed else "no"]
         rows.append(row)
         slacks = [value for corner in CORNERS for value in found[corner]]
-        if not routed or found["drc"] > 0 or min(slacks) < 0 or found["verdict"] != "PASSED":
+        if not routed or found["drc"] > 0 or found["unrouted"] > 0 or min(slacks) < 0 or found["verdict"] != "PASSED":
             problems.append(f"{unit}: sign-off checks fail ({found['verdict']})")
     widths = [max(len(str(row[index])) for row in rows + [columns]) for index in range(len(columns))]
     for row in [columns] + rows:

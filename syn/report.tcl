@@ -171,10 +171,35 @@ say
 set failed 0
 if { $routed } {
   set drc_file [open $::env(REPORTS_DIR)/5_route_drc.rpt]
-  set drc_count [regexp -all {violation type} [read $drc_file]]
+  set drc_text [read $drc_file]
   close $drc_file
+  set drc_count [regexp -all {violation type} $drc_text]
   say "Router DRC violations: $drc_count"
   if { $drc_count > 0 } {
+    set failed 1
+  }
+
+  # A report with text but no violation entry is in a format we do not read
+  if { $drc_count == 0 && [string trim $drc_text] != "" } {
+    say "Router DRC report unparsed"
+    set failed 1
+  }
+
+  # Signal nets with two or more pins and no wire
+  set unrouted 0
+  foreach net [$block getNets] {
+    if { [$net isSpecial] || [$net getSigType] in {POWER GROUND} } {
+      continue
+    }
+    if { [llength [$net getITerms]] + [llength [$net getBTerms]] < 2 } {
+      continue
+    }
+    if { [$net getWire] == "NULL" } {
+      incr unrouted
+    }
+  }
+  say "Unrouted nets: $unrouted"
+  if { $unrouted > 0 } {
     set failed 1
   }
   foreach corner $::env(CORNERS) {
