@@ -10,9 +10,11 @@ module mvu_lsu_data
 #(
     parameter int unsigned ROB_DEPTH = 64,
     // A load run waits in the run ring from intake until its data is merged,
-    // and in the issue ring only until its bursts and permissions are asked
+    // and in the issue ring only until its bursts are asked
     parameter int unsigned RUN_DEPTH = 32,
     parameter int unsigned ISSUE_DEPTH = 8,
+    // Group ranges waiting for their write permission requests
+    parameter int unsigned PERM_DEPTH = 8,
     // A store run leaves once its beats are assembled, so the store side
     // needs fewer runs than the load side, whose runs wait for their data
     parameter int unsigned STORE_RUN_DEPTH = 16,
@@ -116,6 +118,7 @@ module mvu_lsu_data
       .ROB_DEPTH  (ROB_DEPTH),
       .RUN_DEPTH  (RUN_DEPTH),
       .ISSUE_DEPTH(ISSUE_DEPTH),
+      .PERM_DEPTH (PERM_DEPTH),
       .MAX_BEATS  (MAX_READ_BEATS),
       .WRITE_SPANS(WriteSpans)
   ) u_load (

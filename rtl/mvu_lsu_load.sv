@@ -1,9 +1,9 @@
 // Load side of the data unit. Runs of up to four loads enter a short issue
-// ring, where mvu_lsu_load_read turns them into AXI read bursts and we ask
-// RQ_LDW for each group's dst-only write permission, and a deep run ring,
-// which mvu_lsu_load_merge follows to drain the reorder buffer into register
-// groups. Here we keep the load table and write a group once its permission
-// has come back with the mask bits.
+// ring, where mvu_lsu_load_read turns them into AXI read bursts, a deep run
+// ring, which mvu_lsu_load_merge follows to drain the reorder buffer into
+// register groups, and a permission queue of group ranges, from which we ask
+// RQ_LDW for each group's dst-only write permission. Here we keep the load
+// table and write a group once its permission has come back with the mask bits.
 `include "mvu_assert.svh"
 
 module mvu_lsu_load
@@ -12,6 +12,7 @@ module mvu_lsu_load
     parameter int unsigned ROB_DEPTH   = 64,
     parameter int unsigned RUN_DEPTH   = 32,
     parameter int unsigned ISSUE_DEPTH = 8,
+    parameter int unsigned PERM_DEPTH  = 8,
     parameter int unsigned MAX_BEATS   = 16,
     parameter int unsigned WRITE_SPANS = 2
 ) (
@@ -83,6 +84,8 @@ module mvu_lsu_load
   localparam int unsigned RunPtrW = RunIdxW + 1;
   localparam int unsigned IssueIdxW = $clog2(ISSUE_DEPTH);
   localparam int unsigned IssuePtrW = IssueIdxW + 1;
+  localparam int unsigned PermIdxW = $clog2(PERM_DEPTH);
+  localparam int unsigned PermPtrW = PermIdxW + 1;
   localparam int unsigned BeatW = 8;
   localparam int unsigned EntryPtrW = LSU_INSN_W + 1;
   localparam int unsigned GroupW = GROUP_IDX_W;
@@ -90,6 +93,16 @@ module mvu_lsu_load
   typedef logic [RunIdxW-1:0] run_idx_t;
   typedef logic [IssueIdxW-1:0] issue_idx_t;
   typedef logic [LSU_INSN_W-1:0] entry_t;
+
+  // Groups a load still needs permission for, one range of runs in a row
+  typedef struct packed {
+    entry_t               entry;
+    logic [LSU_TAG_W-1:0] tag;
+    logic [VREG_W-1:0]    vreg;
+    logic [GroupW-1:0]    first_group;
+    logic [GroupW-1:0]    last_group;
+    logic                 last;
+  } perm_item_t;
 
   function automatic logic [BeatW-1:0] beats_of(input logic [4:0] offset,
                                                 input logic [TXN_BYTES_W-1:0] nbytes);
@@ -128,12 +141,15 @@ module mvu_lsu_load
   logic [EntryPtrW-1:0] lq_head_q, lq_tail_q;
   logic [LSU_TAG_W-1:0] tag_q;
 
-  // Issue ring, left once a run has its bursts and its permission requests
+  // Issue ring, left once a run has its bursts
   mem_txn_t issue_q[ISSUE_DEPTH];
   entry_t issue_entry_q[ISSUE_DEPTH];
-  logic [LSU_TAG_W-1:0] issue_tag_q[ISSUE_DEPTH];
   run_idx_t issue_ring_q[ISSUE_DEPTH];
-  logic [IssuePtrW-1:0] issue_head_q, issue_perm_q, issue_tail_q, issue_ar;
+  logic [IssuePtrW-1:0] issue_head_q, issue_tail_q, issue_ar;
+
+  // Permission queue
+  perm_item_t perm_q[PERM_DEPTH];
+  logic [PermPtrW-1:0] perm_head_q, perm_tail_q;
 
   // Run ring positions, the runs themselves sit in the merge RAM
   logic [RunPtrW-1:0] run_head_q, run_tail_q;
@@ -141,7 +157,7 @@ module mvu_lsu_load
   logic entry_full;
   entry_t tail_entry, open_entry, head_entry;
   logic [RunPtrW-1:0] run_count;
-  logic run_full, issue_full, issue_free;
+  logic run_full, issue_full, issue_free, perm_full;
   logic [LSU_TAG_W-1:0] push_tag;
 
   assign entry_full = (lq_tail_q - lq_head_q) == EntryPtrW'(LSU_INSNS);
@@ -151,7 +167,8 @@ module mvu_lsu_load
   assign run_count  = run_tail_q - run_head_q;
   assign run_full   = run_count == RunPtrW'(RUN_DEPTH);
   assign issue_full = (issue_tail_q - issue_head_q) == IssuePtrW'(ISSUE_DEPTH);
-  assign issue_free = issue_head_q != issue_ar && issue_head_q != issue_perm_q;
+  assign issue_free = issue_head_q != issue_ar;
+  assign perm_full  = (perm_tail_q - perm_head_q) == PermPtrW'(PERM_DEPTH);
 
   // Entries neither dead nor flushed in this cycle
   logic [LSU_INSNS-1:0] entry_live;
@@ -167,7 +184,8 @@ module mvu_lsu_load
   logic   run_push;
   entry_t push_entry;
 
-  assign run_ready_o = rst_ni && !run_full && !issue_full && (!run_i.first || !entry_full);
+  assign run_ready_o = rst_ni && !run_full && !issue_full && !perm_full &&
+      (!run_i.first || !entry_full);
   assign run_push = run_valid_i && run_ready_o;
   assign push_entry = run_i.first ? tail_entry : open_entry;
   assign push_tag = run_i.first ? tag_q : lq_tag_q[open_entry];
@@ -274,40 +292,45 @@ module mvu_lsu_load
       .group_tag_o       (group_tag)
   );
 
+  // Permission queue intake. A run that goes on from the groups of the
+  // newest range extends it, unless that range is already being asked for.
+  logic [GroupW-1:0] push_first_group, push_last_group;
+  logic [VRF_BYTE_W-1:0] push_last_byte;
+  logic [  PermIdxW-1:0] perm_newest;
+  logic perm_extend, perm_push;
+
+  assign push_last_byte = run_i.vrf_byte + VRF_BYTE_W'(run_i.nbytes) - 1'b1;
+  assign push_first_group = GroupW'(run_i.vrf_byte >> 5);
+  assign push_last_group = GroupW'(push_last_byte >> 5);
+  assign perm_newest = PermIdxW'(perm_tail_q - 1'b1);
+  assign perm_extend = (perm_tail_q - perm_head_q) >= PermPtrW'(2) &&
+      perm_q[perm_newest].tag == push_tag && perm_q[perm_newest].vreg == run_i.vreg &&
+      (push_first_group == perm_q[perm_newest].last_group ||
+       push_first_group == perm_q[perm_newest].last_group + 1'b1);
+  assign perm_push = run_push && run_i.nbytes != '0;
+
   // Permission requests, one per group in write order
-  issue_idx_t perm_idx;
-  /* verilator lint_off UNUSEDSIGNAL */
-  mem_txn_t perm_run;
-  /* verilator lint_on UNUSEDSIGNAL */
-  entry_t perm_entry;
-  logic perm_active, perm_skip, perm_issue, perm_repeat, perm_run_done;
+  perm_item_t perm_item;
+  logic perm_active, perm_skip, perm_issue, perm_repeat, perm_item_done;
   logic perm_started_q;
-  logic [GroupW-1:0] perm_group_q, perm_group, perm_group_last;
+  logic [GroupW-1:0] perm_group_q, perm_group;
   logic perm_last_valid_q;
   logic [GroupW-1:0] perm_last_group_q;
   logic [LSU_TAG_W-1:0] perm_last_tag_q;
   logic lw_rq_valid_q;
   op_req_t lw_rq_q;
   logic lw_rq_flushed;
-  logic [VRF_BYTE_W-1:0] perm_last_byte;
-  logic [GroupW-1:0] perm_first_group;
 
-  assign perm_idx = issue_perm_q[IssueIdxW-1:0];
-  assign perm_run = issue_q[perm_idx];
-  assign perm_entry = issue_entry_q[perm_idx];
-  assign perm_active = issue_perm_q != issue_tail_q;
-  // A flushed load's entry can be reused before we pass its last runs
-  assign perm_skip = perm_run.nbytes == '0 || !entry_live[perm_entry] ||
-      lq_tag_q[perm_entry] != issue_tag_q[perm_idx];
-  assign perm_last_byte = perm_run.vrf_byte + VRF_BYTE_W'(perm_run.nbytes) - 1'b1;
-  assign perm_first_group = GroupW'(perm_run.vrf_byte >> 5);
-  assign perm_group = perm_started_q ? perm_group_q : perm_first_group;
-  assign perm_group_last = GroupW'(perm_last_byte >> 5);
+  assign perm_item = perm_q[perm_head_q[PermIdxW-1:0]];
+  assign perm_active = perm_head_q != perm_tail_q;
+  // A flushed load's entry can be reused before we pass its last ranges
+  assign perm_skip = !entry_live[perm_item.entry] || lq_tag_q[perm_item.entry] != perm_item.tag;
+  assign perm_group = perm_started_q ? perm_group_q : perm_item.first_group;
   assign perm_repeat = perm_last_valid_q && perm_last_group_q == perm_group &&
-      perm_last_tag_q == issue_tag_q[perm_idx];
+      perm_last_tag_q == perm_item.tag;
   assign perm_issue = perm_active && !perm_skip && !perm_repeat && (!lw_rq_valid_q || lw_rq_ready_i);
-  assign perm_run_done = perm_active && (perm_skip ||
-      ((perm_issue || perm_repeat) && perm_group == perm_group_last));
+  assign perm_item_done = perm_active && (perm_skip ||
+      ((perm_issue || perm_repeat) && perm_group == perm_item.last_group));
 
   // Register file writes
   logic write_live, write_stale_opnd, write_go, write_needs_move;
@@ -446,21 +469,25 @@ module mvu_lsu_load
     end
   end
 
-  // Issue ring and run ring positions
+  // Ring and queue positions
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       issue_head_q <= '0;
-      issue_perm_q <= '0;
       issue_tail_q <= '0;
       run_head_q   <= '0;
       run_tail_q   <= '0;
+      perm_head_q  <= '0;
+      perm_tail_q  <= '0;
     end else begin
       if (run_push) begin
         issue_tail_q <= issue_tail_q + 1'b1;
         run_tail_q   <= run_tail_q + 1'b1;
       end
-      if (perm_run_done) begin
-        issue_perm_q <= issue_perm_q + 1'b1;
+      if (perm_push && !perm_extend) begin
+        perm_tail_q <= perm_tail_q + 1'b1;
+      end
+      if (perm_item_done) begin
+        perm_head_q <= perm_head_q + 1'b1;
       end
       if (issue_free) begin
         issue_head_q <= issue_head_q + 1'b1;
@@ -475,8 +502,20 @@ module mvu_lsu_load
     if (run_push) begin
       issue_q[issue_tail_q[IssueIdxW-1:0]] <= run_i;
       issue_entry_q[issue_tail_q[IssueIdxW-1:0]] <= push_entry;
-      issue_tag_q[issue_tail_q[IssueIdxW-1:0]] <= push_tag;
       issue_ring_q[issue_tail_q[IssueIdxW-1:0]] <= run_tail_q[RunIdxW-1:0];
+    end
+    if (perm_push && perm_extend) begin
+      perm_q[perm_newest].last_group <= push_last_group;
+      perm_q[perm_newest].last <= run_i.last;
+    end else if (perm_push) begin
+      perm_q[perm_tail_q[PermIdxW-1:0]] <= '{
+          entry: push_entry,
+          tag: push_tag,
+          vreg: run_i.vreg,
+          first_group: push_first_group,
+          last_group: push_last_group,
+          last: run_i.last
+      };
     end
   end
 
@@ -499,21 +538,24 @@ module mvu_lsu_load
       if (perm_issue) begin
         lw_rq_valid_q <= 1'b1;
         lw_rq_q <= '0;
-        lw_rq_q.slot <= lq_slot_q[perm_entry];
-        lw_rq_q.ctx <= {issue_tag_q[perm_idx], (CTX_W - LSU_TAG_W)'(perm_group)};
-        lw_rq_q.mask_valid <= perm_run.masked;
-        lw_rq_q.mask_base <= group_first_elem(perm_group, perm_run.vreg, perm_run.eew);
-        lw_rq_q.mask_last <= perm_run.masked && perm_run.last && perm_group == perm_group_last;
+        lw_rq_q.slot <= lq_slot_q[perm_item.entry];
+        lw_rq_q.ctx <= {perm_item.tag, (CTX_W - LSU_TAG_W)'(perm_group)};
+        lw_rq_q.mask_valid <= lq_masked_q[perm_item.entry];
+        lw_rq_q.mask_base <= group_first_elem(
+            perm_group, perm_item.vreg, lq_eew_q[perm_item.entry]
+        );
+        lw_rq_q.mask_last <= lq_masked_q[perm_item.entry] && perm_item.last &&
+            perm_group == perm_item.last_group;
         lw_rq_q.dst_valid <= 1'b1;
         lw_rq_q.dst_group <= perm_group;
         perm_last_valid_q <= 1'b1;
         perm_last_group_q <= perm_group;
-        perm_last_tag_q <= issue_tag_q[perm_idx];
+        perm_last_tag_q <= perm_item.tag;
       end else if (lw_rq_ready_i || lw_rq_flushed) begin
         // A request of a flushed slot is withdrawn, as the sequencer drops that slot
         lw_rq_valid_q <= 1'b0;
       end
-      if (perm_run_done) begin
+      if (perm_item_done) begin
         perm_started_q <= 1'b0;
       end else if (perm_issue || (perm_active && perm_repeat)) begin
         perm_started_q <= 1'b1;
@@ -566,7 +608,8 @@ module mvu_lsu_load
   end
 
   assign idle_o = lq_valid_q == '0 && read_idle && run_count == '0 &&
-      issue_tail_q == issue_head_q && !wr_valid_q && !cpl_pend_q && !lw_rq_valid_q;
+      issue_tail_q == issue_head_q && perm_tail_q == perm_head_q && !wr_valid_q && !cpl_pend_q &&
+      !lw_rq_valid_q;
 
   `MVU_ASSERT_STABLE(WrStable, wr_valid_o, wr_ready_i, wr_o, clk_i, rst_ni)
   `MVU_ASSERT(LwReqStable,

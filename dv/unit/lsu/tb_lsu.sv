@@ -1,6 +1,12 @@
 // Unit testbench of mvu_lsu_addr and mvu_lsu_data
-module tb_lsu;
+module tb_lsu
   import mvu_pkg::*;
+#(
+    // Load rings of the data unit; smaller rings run in their own benches
+    parameter int unsigned LOAD_RUN_DEPTH   = 32,
+    parameter int unsigned LOAD_ISSUE_DEPTH = 8,
+    parameter int unsigned LOAD_PERM_DEPTH  = 8
+);
 
   localparam int unsigned MaxCycles = 400000;
   localparam longint unsigned Va4k = 64'h0000_0000_1000_0000;
@@ -93,6 +99,7 @@ module tb_lsu;
   int unsigned err_percent = 0;
   int unsigned b_extra = 0;
   bit fixed_memory = 0;
+  int unsigned fixed_latency = 40;
   bit random_kills = 0;
   bit random_clears = 0;
   int unsigned dispatch_percent = 80;
@@ -163,7 +170,11 @@ module tb_lsu;
       .txn_o          (txn)
   );
 
-  mvu_lsu_data u_data (
+  mvu_lsu_data #(
+      .RUN_DEPTH  (LOAD_RUN_DEPTH),
+      .ISSUE_DEPTH(LOAD_ISSUE_DEPTH),
+      .PERM_DEPTH (LOAD_PERM_DEPTH)
+  ) u_data (
       .clk_i          (clk),
       .rst_ni         (rst_n),
       .kill_i         (kill),
@@ -714,6 +725,10 @@ module tb_lsu;
   int r_current = -1;
   int unsigned r_beats = 0, w_beats = 0;
   int unsigned first_ar_cycle = 0, last_r_cycle = 0, first_aw_cycle = 0, last_w_cycle = 0;
+  // Requests and open cycles up to the last request, where the bus takes a
+  // request and ids or write places are left
+  int unsigned ar_count = 0, ar_open = 0, ar_open_at_last = 0;
+  int unsigned aw_count = 0, aw_open = 0, aw_open_at_last = 0;
   int unsigned b_last_at = 0;
   bit exp_irq = 0;
   longint unsigned exp_irq_addr = 0;
@@ -1062,6 +1077,9 @@ module tb_lsu;
     int outstanding_reads;
     bit error_seen;
     longint unsigned error_addr;
+    if (ar_count != 0 && ar_ready && reads.size() < AXI_MAX_READS) ar_open++;
+    if (aw_count != 0 && aw_ready && writes.size() < AXI_MAX_WRITES) aw_open++;
+
     // Read addresses
     if (ar_valid && ar_ready) begin
       read_burst_t burst;
@@ -1072,11 +1090,14 @@ module tb_lsu;
       if (crosses_4k(ar.addr, int'(ar.len))) fail("read burst crosses 4 KiB");
       burst.req = ar;
       burst.ready_at = cycle +
-          (fixed_memory ? 40 : mem_lat_min + rnd(mem_lat_max - mem_lat_min + 1));
+          (fixed_memory ? fixed_latency : mem_lat_min + rnd(mem_lat_max - mem_lat_min + 1));
       burst.sent = 0;
       burst.error = chance(err_percent);
       reads.push_back(burst);
       if (r_beats == 0 && first_ar_cycle == 0) first_ar_cycle = cycle;
+      if (ar_count == 0) ar_open = 1;
+      ar_count++;
+      ar_open_at_last = ar_open;
     end
     outstanding_reads = reads.size();
     if (outstanding_reads > AXI_MAX_READS) fail("more than 32 reads outstanding");
@@ -1135,6 +1156,9 @@ module tb_lsu;
       writes.push_back(burst);
       if (writes.size() > AXI_MAX_WRITES) fail("more than 16 writes outstanding");
       if (first_aw_cycle == 0) first_aw_cycle = cycle;
+      if (aw_count == 0) aw_open = 1;
+      aw_count++;
+      aw_open_at_last = aw_open;
     end
     if (w_valid && w_ready) begin
       int target;
@@ -1154,7 +1178,7 @@ module tb_lsu;
       if (w.last) begin
         int unsigned at;
         at = cycle + b_extra +
-            (fixed_memory ? 40 : mem_lat_min + rnd(mem_lat_max - mem_lat_min + 1));
+            (fixed_memory ? fixed_latency : mem_lat_min + rnd(mem_lat_max - mem_lat_min + 1));
         if (at <= b_last_at) at = b_last_at + 1;
         writes[target].ready_at = at;
         b_last_at = at;
@@ -1962,6 +1986,10 @@ module tb_lsu;
         run_bandwidth();
         return;
       end
+      "rate": begin
+        run_rate();
+        return;
+      end
       default: fail({"unknown test ", test_name});
     endcase
     if ($test$plusargs("show_prog")) begin
@@ -2027,6 +2055,45 @@ module tb_lsu;
     if (read_rate < real'(target_pct) * 0.32 || write_rate < real'(target_pct) * 0.32) begin
       fail($sformatf("copy bandwidth below %0d%% of 32 bytes per cycle", target_pct));
     end
+  endtask
+
+  // Element requests per open cycle of strided and indexed accesses against
+  // a fixed 20-cycle memory, one instruction at a time
+  task automatic rate_case(insn_t insn, string name, inout bit missed);
+    int unsigned count, window;
+    real rate;
+    ar_count = 0;
+    aw_count = 0;
+    prog.push_back(insn);
+    run_program(20000);
+    count = insn.store ? aw_count : ar_count;
+    window = insn.store ? aw_open_at_last : ar_open_at_last;
+    rate = count != 0 ? real'(count) / real'(window) : 0.0;
+    $display("rate %s: %0.2f requests per open cycle (%0d in %0d), target 1.00", name, rate, count,
+             window);
+    if (count != insn.evl || rate < 1.0) missed = 1;
+  endtask
+
+  task automatic run_rate();
+    bit missed;
+    missed = 0;
+    fixed_memory = 1;
+    fixed_latency = 20;
+    ready_percent = 100;
+    rq_ready_percent = 100;
+    dispatch_percent = 100;
+    vrf_lat_max = 0;
+    tlb_lat_max = 0;
+    index_fill = 3;
+    rate_case(mode_insn(MOP_STRIDED, 0, 3, 3, 64, 1, 64, 0, 1, 8, Va4k + 64'h1000, 64, 0), "vlse64",
+              missed);
+    rate_case(mode_insn(MOP_INDEX_U, 0, 3, 3, 64, 1, 64, 0, 1, 8, Va4k, 0, 0), "vluxei64", missed);
+    rate_case(mode_insn(MOP_STRIDED, 1, 3, 3, 64, 1, 64, 0, 1, 8, Va4k + 64'h3000, 64, 0), "vsse64",
+              missed);
+    rate_case(mode_insn(MOP_INDEX_U, 1, 3, 3, 64, 1, 64, 0, 1, 8, Va4k, 0, 0), "vsuxei64", missed);
+    rate_case(mode_insn(MOP_STRIDED, 0, 1, 1, 16, 1, 256, 0, 1, 8, Va4k + 64'h5000, -34, 0),
+              "vlse16", missed);
+    if (missed) fail("strided or indexed requests below one per cycle");
   endtask
 
   initial begin

@@ -1,0 +1,16 @@
++incdir+rtl
+rtl/mvu_pkg.sv
+rtl/mvu_fifo.sv
+rtl/mvu_ram_1r1w.sv
+rtl/mvu_lsu_addr_elem.sv
+rtl/mvu_lsu_addr_walk.sv
+rtl/mvu_lsu_addr_send.sv
+rtl/mvu_lsu_addr.sv
+rtl/mvu_lsu_load_read.sv
+rtl/mvu_lsu_load_merge.sv
+rtl/mvu_lsu_load.sv
+rtl/mvu_lsu_store_beat.sv
+rtl/mvu_lsu_store.sv
+rtl/mvu_lsu_data.sv
+dv/unit/lsu/tb_lsu.sv
+dv/unit/lsu/ring4/tb_ring4.sv
