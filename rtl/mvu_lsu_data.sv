@@ -16,9 +16,10 @@ module mvu_lsu_data
     // Group ranges waiting for their write permission requests
     parameter int unsigned PERM_DEPTH = 8,
     // A store run leaves once its beats are assembled, so the store side
-    // needs fewer runs than the load side, whose runs wait for their data
+    // needs fewer runs than the load side, whose runs wait for their data.
+    // Its issue ring lets the bursts run ahead of the data reads.
     parameter int unsigned STORE_RUN_DEPTH = 16,
-    parameter int unsigned STORE_ISSUE_DEPTH = 4,
+    parameter int unsigned STORE_ISSUE_DEPTH = 8,
     parameter int unsigned MAX_READ_BEATS = 16,
     parameter int unsigned MAX_WRITE_BEATS = 16
 ) (
