@@ -793,6 +793,36 @@ writes to one address complete in program order. Bursts never cross 4 KiB,
 and write bursts have at least 3 beats where the access allows, since 16
 outstanding writes must cover the memory latency.
 
+A load run enters three structures at once. The issue ring (8 runs) holds
+it until its read bursts are asked for. The run ring (32 runs) holds what
+the drain needs until its beats have been merged into groups. The
+permission queue (8 entries) holds the range of groups it writes, and runs
+that continue the newest range extend it, so a 64-bit strided load needs
+one entry per group rather than one per element. Write permissions
+(``RQ_LDW``) are asked for from that queue in write order. The register file
+holds only three permissions per requester, and they are consumed by the
+writes, so the permission side can run only a few groups ahead of the data.
+Keeping it apart from the issue ring lets read bursts go out at one per
+cycle while the permissions wait, and a 20-cycle memory then sees one
+element read per cycle.
+
+Every ring keeps a run until each pointer that works on it has passed. An
+earlier design asked the permissions from the run ring itself, whose head
+moves when the drain has merged a run, and the drain can merge a run before
+its permission has been asked for, because the merged group only waits for the
+permission at the register file write. With the ring cut to 4 runs the head
+then overtook the permission pointer, a new run overwrote the entry it was
+about to read, and it asked for groups of the wrong run under the wrong slot.
+In ``unit/lsu flush_busy 6`` one of those requests waited for a group that an
+older load had not yet written, and every later permission request waited
+behind it. The unit testbench runs a set of tests with every load ring cut to
+4 runs and the permission queue to 2 entries, and assertions in
+``mvu_lsu_load`` check that the read side's run is still in the run ring.
+
+The store side has an issue ring of 8 runs, which a run leaves once its
+store data reads (``RQ_STD``) and its write bursts are decided, so the bursts
+can run that far ahead of the data reads.
+
 Strided, indexed and segment accesses leave ``mvu_lsu_addr`` as one run per
 active element, and a segment access as one run per active field element, in
 element order and within a segment in field order. Inactive elements get no

@@ -628,6 +628,19 @@ module mvu_lsu_load
     end
   end
 
+  // The read side marks its runs in the run ring by slot, so every ring
+  // keeps a run until each pointer that works on it has passed
+  logic [RunIdxW-1:0] ar_ring_offset;
+
+  assign ar_ring_offset = issue_ring_q[issue_ar[IssueIdxW-1:0]] - run_head_q[RunIdxW-1:0];
+
+  `MVU_ASSERT(ReadSideInIssueRing,
+              IssuePtrW'(issue_ar - issue_head_q) <= IssuePtrW'(issue_tail_q - issue_head_q),
+              clk_i, rst_ni)
+  `MVU_ASSERT(ReadRunStillInRing,
+              issue_ar != issue_tail_q |-> RunPtrW'(ar_ring_offset) < run_count, clk_i, rst_ni)
+  `MVU_ASSERT(PermQueueBounded, PermPtrW'(perm_tail_q - perm_head_q) <= PermPtrW'(PERM_DEPTH),
+              clk_i, rst_ni)
   `MVU_ASSERT(FlushedNeverMoved, (lq_valid_q & lq_moved_q & flushed_entries) == '0, clk_i, rst_ni)
   `MVU_ASSERT(CplIsOldest, entry_free_live |-> cpl_entry_q == head_entry, clk_i, rst_ni)
   `MVU_ASSERT(NoMoveInKill, move_grant_i |-> !kill_i, clk_i, rst_ni)
