@@ -2082,7 +2082,7 @@ module tb_lsu
     ready_percent = 100;
     rq_ready_percent = 100;
     dispatch_percent = 100;
-    vrf_lat_max = 0;
+    vrf_lat_max = 2;
     tlb_lat_max = 0;
     index_fill = 3;
     rate_case(mode_insn(MOP_STRIDED, 0, 3, 3, 64, 1, 64, 0, 1, 8, Va4k + 64'h1000, 64, 0), "vlse64",
