@@ -729,6 +729,7 @@ module tb_lsu
   // request and ids or write places are left
   int unsigned ar_count = 0, ar_open = 0, ar_open_at_last = 0;
   int unsigned aw_count = 0, aw_open = 0, aw_open_at_last = 0;
+  int unsigned wr_count = 0;
   int unsigned b_last_at = 0;
   bit exp_irq = 0;
   longint unsigned exp_irq_addr = 0;
@@ -911,6 +912,7 @@ module tb_lsu
 
     // Register file writes
     if (wr_valid && wr_ready) begin
+      wr_count++;
       if (!slot_valid[wr.slot] || prog[slot_insn[wr.slot]].store) fail("write from a bad slot");
       if (!slot_granted[wr.slot][wr.group]) fail("write without permission");
       if (wr.kind != WR_FULL) fail("load write is not WR_FULL");
@@ -1990,6 +1992,10 @@ module tb_lsu
         run_rate();
         return;
       end
+      "segment_beats": begin
+        run_segment_beats();
+        return;
+      end
       default: fail({"unknown test ", test_name});
     endcase
     if ($test$plusargs("show_prog")) begin
@@ -2094,6 +2100,47 @@ module tb_lsu
     rate_case(mode_insn(MOP_STRIDED, 0, 1, 1, 16, 1, 256, 0, 1, 8, Va4k + 64'h5000, -34, 0),
               "vlse16", missed);
     if (missed) fail("strided or indexed requests below one per cycle");
+  endtask
+
+  // Unit-stride segment accesses should move whole lines: a store one W beat
+  // per 32-byte line and a load one register write per group
+  task automatic segment_case(insn_t insn, string name, int unsigned lines,
+                              int unsigned groups, inout bit missed);
+    w_beats  = 0;
+    aw_count = 0;
+    r_beats  = 0;
+    wr_count = 0;
+    prog.push_back(insn);
+    run_program(20000);
+    if (insn.store) begin
+      $display("segment %s: %0d W beats in %0d bursts for %0d lines", name, w_beats, aw_count,
+               lines);
+      if (w_beats != lines) missed = 1;
+    end else begin
+      $display("segment %s: %0d register writes for %0d groups, %0d R beats for %0d lines", name,
+               wr_count, groups, r_beats, lines);
+      if (wr_count != groups || r_beats != lines) missed = 1;
+    end
+  endtask
+
+  task automatic run_segment_beats();
+    bit missed;
+    missed = 0;
+    fixed_memory = 1;
+    fixed_latency = 20;
+    ready_percent = 100;
+    rq_ready_percent = 100;
+    dispatch_percent = 100;
+    tlb_lat_max = 0;
+    segment_case(mode_insn(MOP_UNIT, 1, 2, 2, 8, 4, 16, 0, 1, 8, Va4k + 64'h2000, 0, 0),
+                 "vsseg4e32", 8, 8, missed);
+    segment_case(mode_insn(MOP_UNIT, 0, 2, 2, 8, 4, 16, 0, 1, 16, Va4k + 64'h2000, 0, 0),
+                 "vlseg4e32", 8, 8, missed);
+    segment_case(mode_insn(MOP_UNIT, 1, 0, 0, 8, 2, 64, 0, 1, 8, Va4k + 64'h2400, 0, 0),
+                 "vsseg2e8", 4, 4, missed);
+    segment_case(mode_insn(MOP_UNIT, 0, 0, 0, 8, 2, 64, 0, 1, 16, Va4k + 64'h2400, 0, 0),
+                 "vlseg2e8", 4, 4, missed);
+    if (missed) fail("unit-stride segment accesses move less than a whole line per beat");
   endtask
 
   initial begin
