@@ -819,6 +819,15 @@ behind it. The unit testbench runs a set of tests with every load ring cut to
 4 runs and the permission queue to 2 entries, and assertions in
 ``mvu_lsu_load`` check that the read side's run is still in the run ring.
 
+The same sizes are checked formally by a bounded model check of
+``mvu_lsu_load`` alone (``load.sby`` in the unit testbench), against a
+register file that returns permissions in order and a memory that returns
+beats in any order and at any time. Its runs belong to one field each, so
+segment accesses are left out. On the earlier design it finds the permission
+pointer behind the run ring head after 8 cycles. On this one it finds no
+run outside its ring and no write under another group's permission within
+11 cycles, which is long enough for the run ring to wrap.
+
 The store side has an issue ring of 8 runs, which a run leaves once its
 store data reads (``RQ_STD``) and its write bursts are decided, so the bursts
 can run that far ahead of the data reads.
@@ -836,6 +845,13 @@ beat instead of reading again, so small strides and unit-stride segments read
 each line once. Single-element store runs give one AW per cycle until 16
 writes are open. The index and mask groups of these accesses are read by the
 pre-pass and released for WAR when the instruction completes.
+
+Unit-stride segment accesses should move whole beats, but they still take one
+run per field element. A segment store then writes one single-beat burst per
+field element, and a segment load writes each register group once for every
+field element in it, so ``vsseg4e32`` at vl 16 sends 64 write beats for 8
+lines and ``vlseg4e32`` makes 64 register writes for 8 groups
+(``unit/lsu segment_beats``).
 
 A load completes (``cpl`` on ``WP_LSD``) once every group has been written.
 A store completes once all its write beats have been sent, without waiting
