@@ -919,6 +919,45 @@ writes to one address complete in program order. Bursts never cross 4 KiB,
 and write bursts have at least 3 beats where the access allows, since 16
 outstanding writes must cover the memory latency.
 
+A load run enters three structures at once. The issue ring (8 runs) holds
+it until its read bursts are asked for. The run ring (32 runs) holds what
+the drain needs until its beats have been merged into groups. The
+permission queue (8 entries) holds the range of groups it writes, and runs
+that continue the newest range extend it, so a 64-bit strided load needs
+one entry per group rather than one per element. Write permissions
+(``RQ_LDW``) are asked for from that queue in write order. The register file
+holds only three permissions per requester, and they are consumed by the
+writes, so the permission side can run only a few groups ahead of the data.
+Keeping it apart from the issue ring lets read bursts go out at one per
+cycle while the permissions wait, and a 20-cycle memory then sees one
+element read per cycle.
+
+Every ring keeps a run until each pointer that works on it has passed. An
+earlier design asked the permissions from the run ring itself, whose head
+moves when the drain has merged a run, and the drain can merge a run before
+its permission has been asked for, because the merged group only waits for the
+permission at the register file write. With the ring cut to 4 runs the head
+then overtook the permission pointer, a new run overwrote the entry it was
+about to read, and it asked for groups of the wrong run under the wrong slot.
+In ``unit/lsu flush_busy 6`` one of those requests waited for a group that an
+older load had not yet written, and every later permission request waited
+behind it. The unit testbench runs a set of tests with every load ring cut to
+4 runs and the permission queue to 2 entries, and assertions in
+``mvu_lsu_load`` check that the read side's run is still in the run ring.
+
+The same sizes are checked formally by a bounded model check of
+``mvu_lsu_load`` alone (``load.sby`` in the unit testbench), against a
+register file that returns permissions in order and a memory that returns
+beats in any order and at any time. Its runs belong to one field each, so
+segment accesses are left out. On the earlier design it finds the permission
+pointer behind the run ring head after 8 cycles. On this one it finds no
+run outside its ring and no write under another group's permission within
+11 cycles, which is long enough for the run ring to wrap.
+
+The store side has an issue ring of 8 runs, which a run leaves once its
+store data reads (``RQ_STD``) and its write bursts are decided, so the bursts
+can run that far ahead of the data reads.
+
 Strided, indexed and segment accesses leave ``mvu_lsu_addr`` as one run per
 active element, and a segment access as one run per active field element, in
 element order and within a segment in field order. Inactive elements get no
@@ -932,6 +971,13 @@ beat instead of reading again, so small strides and unit-stride segments read
 each line once. Single-element store runs give one AW per cycle until 16
 writes are open. The index and mask groups of these accesses are read by the
 pre-pass and released for WAR when the instruction completes.
+
+Unit-stride segment accesses should move whole beats, but they still take one
+run per field element. A segment store then writes one single-beat burst per
+field element, and a segment load writes each register group once for every
+field element in it, so ``vsseg4e32`` at vl 16 sends 64 write beats for 8
+lines and ``vlseg4e32`` makes 64 register writes for 8 groups
+(``unit/lsu segment_beats``).
 
 A load completes (``cpl`` on ``WP_LSD``) once every group has been written.
 A store completes once all its write beats have been sent, without waiting
