@@ -38,6 +38,23 @@ test:
 mutants:
 	BUILD=$(BUILD) bash dv/mutants/run.sh
 
+# Line and branch coverage of the RTL and the cover points, over the tests of
+# COV_LIST (dv/tests.list by default). Its runs give the same verdicts as
+# make test, from benches built with coverage.
+coverage:
+	mkdir -p $(BUILD)
+	python3 dv/ref/gen_fp_vectors.py --out $(BUILD)/fpvec/ci --count 2000 --seed 1
+	python3 dv/unit/fma/gen_fma_vectors.py --op all --width all --rm all --count 2000 --seed 1 \
+		> $(BUILD)/fpvec/fma_sample.txt
+	python3 dv/unit/perm_fadd/gen_perm_fadd_vectors.py --op all --width all --rm all --count 2000 --seed 1 \
+		> $(BUILD)/fpvec/perm_fadd_sample.txt
+	python3 dv/unit/fdiv/gen_fdiv_vectors.py --list dv/unit/fdiv/fpvec.list --count 100 --seed 1 \
+		> $(BUILD)/fpvec/fdiv_sample.txt
+	bash dv/spike/run_spike.sh $(BUILD)/spike
+	BUILD=$(BUILD) python3 dv/coverage.py $(or $(COV_LIST),dv/tests.list)
+
+.PHONY: coverage
+
 # FP acceptance run, outside CI: FPVEC_COUNT operand sets (default one million)
 # for every operation, format and rounding mode of the FP unit testbenches
 fpvec:

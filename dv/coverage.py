@@ -1,0 +1,236 @@
+#!/usr/bin/env python3
+"""Line, branch and cover-point coverage of the RTL over the tests of a test list"""
+
+import argparse
+import os
+import re
+import shutil
+import subprocess
+import sys
+import time
+from collections import defaultdict
+from pathlib import Path
+
+UNITS = ["mvu_issue", "mvu_seq", "mvu_vrf", "mvu_ialu", "mvu_imul", "mvu_fma",
+         "mvu_fdiv", "mvu_perm", "mvu_lsu_addr", "mvu_lsu_data"]
+TARGET = 90.0
+EXCLUDE_FILE = Path("dv/coverage_exclude.txt")
+
+
+def unit_of(path):
+    stem = Path(path).stem
+    if stem.startswith(("mvu_lsu_load", "mvu_lsu_store")):
+        return "mvu_lsu_data"
+    best = ""
+    for unit in UNITS:
+        if (stem == unit or stem.startswith(unit + "_")) and len(unit) > len(best):
+            best = unit
+    return best or "shared"
+
+
+def line_set(spec):
+    lines = set()
+    for part in filter(None, spec.split(",")):
+        low, _, high = part.partition("-")
+        lines.update(range(int(low), int(high or low) + 1))
+    return lines
+
+
+def read_points(dat):
+    # Points of every instance of a module fold into one, so a source line
+    # counts as reached when any instance reached it
+    points = {}
+    pattern = re.compile(r"^C '(.*)' (\d+)$")
+    for text in dat.read_text().splitlines():
+        if text.startswith("#") or not text.strip():
+            continue
+        match = pattern.match(text)
+        if not match:
+            sys.exit(f"coverage: unparsed line in {dat}: {text[:80]}")
+        fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
+        key = (fields["f"], int(fields["l"]), fields.get("t", ""), fields.get("o", ""), fields.get("n", ""))
+        if key in points:
+            points[key]["count"] += int(match.group(2))
+        else:
+            points[key] = {
+                "file": fields["f"], "line": int(fields["l"]), "type": fields.get("t", ""),
+                "kind": fields.get("o", ""), "lines": line_set(fields.get("S", "")),
+                "module": fields.get("page", "").partition("/")[2],
+                "count": int(match.group(2)),
+            }
+    return list(points.values())
+
+
+def read_exclusions():
+    # <file> | <text on the point's first line> | <reason>
+    exclusions = []
+    for number, text in enumerate(EXCLUDE_FILE.read_text().splitlines(), 1):
+        if not text.strip() or text.lstrip().startswith("#"):
+            continue
+        parts = [part.strip() for part in text.split("|")]
+        if len(parts) != 3 or not all(parts):
+            sys.exit(f"coverage: unparsed exclusion at {EXCLUDE_FILE} line {number}")
+        exclusions.append({"file": parts[0], "text": parts[1], "reason": parts[2],
+                           "where": number, "used": 0})
+    return exclusions
+
+
+def apply_exclusions(points, exclusions):
+    sources = {}
+    for point in points:
+        if point["type"] not in ("line", "branch"):
+            continue
+        if point["file"] not in sources:
+            sources[point["file"]] = Path(point["file"]).read_text().splitlines()
+        text = sources[point["file"]][point["line"] - 1]
+        for exclusion in exclusions:
+            if exclusion["file"] == point["file"] and exclusion["text"] in text:
+                point["excluded"] = True
+                exclusion["used"] += 1
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 0.0
+
+
+def figures(points):
+    # A source line is covered when any line or branch point spanning it was
+    # reached, so an arm never taken leaves its own lines uncovered, while an
+    # untaken alternative of a ?: shows only in the branch figure
+    line_state = {}
+    branches = [0, 0]
+    for point in points:
+        if point["type"] not in ("line", "branch") or point.get("excluded"):
+            continue
+        for number in point["lines"]:
+            key = (point["file"], number)
+            line_state[key] = line_state.get(key, False) or point["count"] > 0
+        if point["type"] == "branch":
+            branches[0] += point["count"] > 0
+            branches[1] += 1
+    lines = [sum(line_state.values()), len(line_state)]
+    return lines, branches
+
+
+def report(points, exclusions):
+    failed = []
+    rtl = [point for point in points if re.fullmatch(r"rtl/[^/]+\.sv", point["file"])]
+    apply_exclusions(rtl, exclusions)
+    for exclusion in exclusions:
+        if not exclusion["used"]:
+            failed.append(f"exclusion at {EXCLUDE_FILE} line {exclusion['where']} matches no point")
+
+    by_unit = defaultdict(list)
+    by_file = defaultdict(list)
+    for point in rtl:
+        by_unit[unit_of(point["file"])].append(point)
+        by_file[point["file"]].append(point)
+
+    print(f"\n{'unit':<14} {'lines':>17} {'branches':>17}")
+    for name in UNITS + ["shared", "block"]:
+        lines, branches = figures(rtl if name == "block" else by_unit[name])
+        line_pct, branch_pct = percent(*lines), percent(*branches)
+        print(f"{name:<14} {line_pct:6.1f}% {lines[0]:>4}/{lines[1]:<5} "
+              f"{branch_pct:6.1f}% {branches[0]:>4}/{branches[1]:<5}")
+        if not lines[1]:
+            failed.append(f"{name}: no coverage data")
+        elif line_pct < TARGET or branch_pct < TARGET:
+            failed.append(f"{name}: lines {line_pct:.1f}%, branches {branch_pct:.1f}%")
+
+    print(f"\nfiles below {TARGET:.0f}%:")
+    for file in sorted(by_file):
+        lines, branches = figures(by_file[file])
+        if percent(*lines) < TARGET or percent(*branches) < TARGET:
+            print(f"  {file:<34} lines {percent(*lines):5.1f}% {lines[0]}/{lines[1]}, "
+                  f"branches {percent(*branches):5.1f}% {branches[0]}/{branches[1]}")
+
+    covers = [point for point in points if point["type"] == "user"]
+    missed = [point for point in covers if point["count"] == 0]
+    print(f"\ncover points: {len(covers) - len(missed)} of {len(covers)} reached")
+    for point in sorted(missed, key=lambda point: (point["file"], point["line"])):
+        print(f"  not reached: {point['module']}.{point['kind']} ({point['file']}:{point['line']})")
+        failed.append(f"cover point {point['module']}.{point['kind']} not reached")
+
+    excluded = sum(1 for point in rtl if point.get("excluded"))
+    print(f"\nexcluded points: {excluded}, by {len(exclusions)} lines of {EXCLUDE_FILE}")
+    return failed
+
+
+def run_tests(test_list, build, cov):
+    # The runner takes no extra Verilator options, so a wrapper placed first
+    # on its PATH adds the coverage options to every bench it builds. The
+    # testbench code is left uninstrumented, which keeps its build and run
+    # time down, but its cover properties still count.
+    real = shutil.which("verilator")
+    if not real:
+        sys.exit("coverage: verilator not found")
+    (cov / "bin").mkdir(parents=True, exist_ok=True)
+    config = cov / "testbench_off.vlt"
+    config.write_text('`verilator_config\ncoverage_off -file "dv/*"\ncoverage_off -file "syn/*"\n')
+    wrapper = cov / "bin" / "verilator"
+    wrapper.write_text(f'#!/bin/sh\nexec {real} --coverage-line --coverage-user {config} "$@"\n')
+    wrapper.chmod(0o755)
+
+    # Each run writes its own data file
+    data = cov / "data"
+    shutil.rmtree(data, ignore_errors=True)
+    data.mkdir()
+    lines = []
+    for text in Path(test_list).read_text().splitlines():
+        fields = text.split()
+        if not fields or fields[0].startswith("#"):
+            continue
+        name = "_".join(fields[:3]).replace("/", "_")
+        lines.append(text.replace("@BUILD@", str(build)) +
+                     f" +verilator+coverage+file+{data / name}.dat")
+    runs = cov / "coverage.list"
+    runs.write_text("\n".join(lines) + "\n")
+
+    env = dict(os.environ, BUILD=str(cov), PATH=f"{cov / 'bin'}:{os.environ['PATH']}")
+    start = time.monotonic()
+    result = subprocess.run(["bash", "dv/run_tests.sh", str(runs)], env=env,
+                            stdout=subprocess.PIPE, text=True)
+    print(result.stdout, end="")
+    print(f"build and run: {time.monotonic() - start:.0f} s")
+
+    failed = [] if result.returncode == 0 else ["test run failed"]
+    for text in result.stdout.splitlines():
+        fields = text.split()
+        if fields[:1] == ["PASS"] and not (data / ("_".join(fields[1:4]).replace("/", "_") + ".dat")).exists():
+            failed.append(f"{' '.join(fields[1:4])} passed without writing coverage data")
+    return failed
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("test_list")
+    parser.add_argument("--report-only", action="store_true",
+                        help="read the data of the last run without building or running")
+    args = parser.parse_args()
+
+    build = Path(os.environ.get("BUILD", "build")).resolve()
+    cov = build / "coverage"
+    cov.mkdir(parents=True, exist_ok=True)
+    failed = [] if args.report_only else run_tests(args.test_list, build, cov)
+
+    data = sorted((cov / "data").glob("*.dat"))
+    if not data:
+        sys.exit("coverage: no coverage data")
+    merged = cov / "merged.dat"
+    shutil.rmtree(cov / "annotated", ignore_errors=True)
+    subprocess.run(["verilator_coverage", "--write", str(merged)] + [str(dat) for dat in data],
+                   check=True, stdout=subprocess.DEVNULL)
+    subprocess.run(["verilator_coverage", "--annotate", str(cov / "annotated"), "--annotate-min", "1",
+                    str(merged)], check=True, stdout=subprocess.DEVNULL)
+    print(f"{len(data)} data files, annotated sources in {cov / 'annotated'}")
+
+    failed += report(read_points(merged), read_exclusions())
+    for reason in failed:
+        print(f"COVERAGE FAILED: {reason}")
+    if not failed:
+        print("COVERAGE PASSED")
+    sys.exit(1 if failed else 0)
+
+
+if __name__ == "__main__":
+    main()
