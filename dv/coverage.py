@@ -9,6 +9,7 @@ import subprocess
 import sys
 import time
 from collections import defaultdict
+from fnmatch import fnmatch
 from pathlib import Path
 
 UNITS = ["mvu_issue", "mvu_seq", "mvu_vrf", "mvu_ialu", "mvu_imul", "mvu_fma",
@@ -62,35 +63,67 @@ def read_points(dat):
 
 
 def read_exclusions():
-    # <file> | <text on the point's first line> | <reason>
+    # <file pattern> | <point kinds or *> | <text> | <reason>
     exclusions = []
     for number, text in enumerate(EXCLUDE_FILE.read_text().splitlines(), 1):
         if not text.strip() or text.lstrip().startswith("#"):
             continue
         parts = [part.strip() for part in text.split("|")]
-        if len(parts) != 3 or not all(parts):
+        if len(parts) != 4 or not all(parts):
             sys.exit(f"coverage: unparsed exclusion at {EXCLUDE_FILE} line {number}")
-        exclusions.append({"file": parts[0], "text": parts[1], "reason": parts[2],
-                           "where": number, "used": 0})
+        kinds = None if parts[1] == "*" else {kind.strip() for kind in parts[1].split(",")}
+        exclusions.append({"file": parts[0], "kinds": kinds, "text": parts[2],
+                           "where": number, "used": 0, "reached": 0})
     return exclusions
 
 
+def spans(source, text):
+    # Lines holding the text, each stretched to its endfunction or `endif
+    # when the text opens a function or a conditional block
+    found = set()
+    for index, line in enumerate(source):
+        if text not in line:
+            continue
+        closing = ("endfunction" if text.startswith("function")
+                   else "`endif" if text.startswith("`") else None)
+        end = index
+        if closing:
+            while end + 1 < len(source) and not source[end].strip().startswith(closing):
+                end += 1
+        found.update(range(index + 1, end + 2))
+    return found
+
+
 def apply_exclusions(points, exclusions):
+    # A point is left out when it spans a matching line, or when it spans
+    # none (an empty else) and sits on one
     sources = {}
+    matched = {}
     for point in points:
         if point["type"] not in ("line", "branch"):
             continue
         if point["file"] not in sources:
             sources[point["file"]] = Path(point["file"]).read_text().splitlines()
-        text = sources[point["file"]][point["line"] - 1]
         for exclusion in exclusions:
-            if exclusion["file"] == point["file"] and exclusion["text"] in text:
+            if not fnmatch(point["file"], exclusion["file"]):
+                continue
+            if exclusion["kinds"] is not None and point["kind"] not in exclusion["kinds"]:
+                continue
+            key = (point["file"], exclusion["text"])
+            if key not in matched:
+                matched[key] = spans(sources[point["file"]], exclusion["text"])
+            if (point["lines"] or {point["line"]}) & matched[key]:
                 point["excluded"] = True
                 exclusion["used"] += 1
+                exclusion["reached"] += point["count"] > 0
 
 
 def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
+
+
+def shown(hit, total):
+    return f"{percent(hit, total):5.1f}% {hit}/{total}" if total else "no points"
 
 
 def figures(points):
@@ -105,7 +138,9 @@ def figures(points):
         for number in point["lines"]:
             key = (point["file"], number)
             line_state[key] = line_state.get(key, False) or point["count"] > 0
-        if point["type"] == "branch":
+        # Verilator files the arms of if-else-if chains and case items as
+        # line points, so every point but a plain block counts as a branch
+        if point["type"] == "branch" or point["kind"] != "block":
             branches[0] += point["count"] > 0
             branches[1] += 1
     lines = [sum(line_state.values()), len(line_state)]
@@ -140,9 +175,8 @@ def report(points, exclusions):
     print(f"\nfiles below {TARGET:.0f}%:")
     for file in sorted(by_file):
         lines, branches = figures(by_file[file])
-        if percent(*lines) < TARGET or percent(*branches) < TARGET:
-            print(f"  {file:<34} lines {percent(*lines):5.1f}% {lines[0]}/{lines[1]}, "
-                  f"branches {percent(*branches):5.1f}% {branches[0]}/{branches[1]}")
+        if (lines[1] and percent(*lines) < TARGET) or (branches[1] and percent(*branches) < TARGET):
+            print(f"  {file:<34} lines {shown(*lines)}, branches {shown(*branches)}")
 
     covers = [point for point in points if point["type"] == "user"]
     missed = [point for point in covers if point["count"] == 0]
@@ -151,8 +185,9 @@ def report(points, exclusions):
         print(f"  not reached: {point['module']}.{point['kind']} ({point['file']}:{point['line']})")
         failed.append(f"cover point {point['module']}.{point['kind']} not reached")
 
-    excluded = sum(1 for point in rtl if point.get("excluded"))
-    print(f"\nexcluded points: {excluded}, by {len(exclusions)} lines of {EXCLUDE_FILE}")
+    print(f"\nexcluded points by line of {EXCLUDE_FILE}:")
+    for exclusion in exclusions:
+        print(f"  line {exclusion['where']:>2}: {exclusion['used']:>3} points, {exclusion['reached']} reached")
     return failed
 
 
