@@ -251,6 +251,77 @@ Make targets
      - OpenROAD flow on ASAP7, units at reduced size from one config and SDC
      - release, outside CI
 
+Coverage
+========
+
+``make coverage`` measures line and branch coverage of the RTL over the
+tests of ``dv/tests.list`` and checks that every cover point was reached.
+It generates the same FP samples and Spike logs as ``make test`` and then
+runs ``dv/coverage.py``, which hands the list to the test runner with
+Verilator's ``--coverage-line`` and ``--coverage-user`` added to every bench
+build. Each test run writes its own data file. The runner gives the same
+verdicts as in ``make test``, known failures included, so one coverage run
+can take the place of the test run instead of running the list twice.
+``COV_LIST`` names another list, and ``dv/coverage.py --report-only`` reads
+the data of the last run again.
+
+Only ``rtl/*.sv`` is counted. The testbench code is built without line
+coverage, which keeps the top-level bench small, but its cover properties
+are kept. A run that fails or times out writes no data, so what only that
+test reaches is missing from the figures.
+
+Counting
+--------
+
+The data files are merged with ``verilator_coverage``, which also writes
+annotated copies of the sources with missed points to ``coverage/annotated``
+in the build folder. The points of every instance of a module are added up,
+so a line counts as reached when any instance reached it.
+
+* A branch is an arm of an ``if``, an ``else if`` chain or a ``case``, or
+  one side of a ``?:``.
+* A line is covered when a point spanning it was reached. An arm that is
+  never taken leaves its own lines uncovered, while a ``?:`` alternative
+  that never occurs shows only in the branch figure.
+
+Verilator puts no point on a continuous assignment without ``?:``, so such
+lines are not measured, and code in a generate branch that no instance
+elaborates is not seen at all.
+
+Files count towards their unit by name. ``mvu_lsu_load*`` and
+``mvu_lsu_store*`` belong to ``mvu_lsu_data``, every other
+``mvu_<unit>_*`` file to its unit, and the rest (``mvu_top``, ``mvu_fifo``,
+``mvu_ram_1r1w``, ``mvu_lzc``, ``mvu_pkg``) to the shared modules. The
+target is 90 % of lines and 90 % of branches for each unit, for the shared
+modules and for the whole block. The report prints these figures, the files
+below 90 % and every cover point not reached. It fails when
+
+* a figure misses 90 %, or a unit has no data,
+* a cover point was not reached (every ``cover property`` of the RTL and the
+  testbenches that appears in the data counts, so new points join without
+  a change to the script),
+* a test fails that is not a known failure, or a test passed without
+  writing data,
+* a line of the exclusion file cannot be parsed or matches no point.
+
+Exclusions
+----------
+
+Every exclusion is a line of ``dv/coverage_exclude.txt`` with a file
+pattern, the point kinds it applies to, a piece of text and the reason. A
+point is left out when it spans a line holding the text. A text that opens
+a function or an ```ifndef`` block takes in the whole function or block.
+The report gives for each line how many points it removed and how many of
+them were reached.
+
+We exclude code that cannot run in the built design, such as a ``default``
+arm that the encoding leaves unreachable, functions evaluated only at
+elaboration and the checking code under ```ifndef SYNTHESIS``. One rule
+covers a gap of the tool: Verilator 5.052 counts an arm after its last
+statement, so an arm that ends in ``return`` never counts, even when it
+runs. Code that no test happens to reach is never excluded. It stays in the
+figures until a test reaches it.
+
 Cover points
 ============
 

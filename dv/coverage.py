@@ -223,13 +223,16 @@ def run_tests(test_list, build, cov):
 
     env = dict(os.environ, BUILD=str(cov), PATH=f"{cov / 'bin'}:{os.environ['PATH']}")
     start = time.monotonic()
-    result = subprocess.run(["bash", "dv/run_tests.sh", str(runs)], env=env,
-                            stdout=subprocess.PIPE, text=True)
-    print(result.stdout, end="")
+    output = []
+    with subprocess.Popen(["bash", "dv/run_tests.sh", str(runs)], env=env,
+                          stdout=subprocess.PIPE, text=True) as runner:
+        for text in runner.stdout:
+            print(text, end="", flush=True)
+            output.append(text)
     print(f"build and run: {time.monotonic() - start:.0f} s")
 
-    failed = [] if result.returncode == 0 else ["test run failed"]
-    for text in result.stdout.splitlines():
+    failed = [] if runner.returncode == 0 else ["test run failed"]
+    for text in output:
         fields = text.split()
         if fields[:1] == ["PASS"] and not (data / ("_".join(fields[1:4]).replace("/", "_") + ".dat")).exists():
             failed.append(f"{' '.join(fields[1:4])} passed without writing coverage data")
