@@ -94,6 +94,26 @@ def spans(source, text):
     return found
 
 
+def build_exclusions():
+    # Functions named by an exclusion are left uninstrumented, because a
+    # helper inlined at many bit positions otherwise keeps Verilator from
+    # folding its copies
+    config = []
+    for exclusion in read_exclusions():
+        if not exclusion["text"].startswith("function"):
+            continue
+        for file in sorted(Path("rtl").glob("*.sv")):
+            if not fnmatch(str(file), exclusion["file"]):
+                continue
+            lines = sorted(spans(file.read_text().splitlines(), exclusion["text"]))
+            for first in [line for line in lines if line - 1 not in lines]:
+                last = first
+                while last + 1 in lines:
+                    last += 1
+                config.append(f'coverage_off -file "{file}" -lines {first}-{last}')
+    return config
+
+
 def apply_exclusions(points, exclusions):
     # A point is left out when it spans a matching line, or when it spans
     # none (an empty else) and sits on one
@@ -151,9 +171,14 @@ def report(points, exclusions):
     failed = []
     rtl = [point for point in points if re.fullmatch(r"rtl/[^/]+\.sv", point["file"])]
     apply_exclusions(rtl, exclusions)
+    # A function rule leaves no points behind, so it only has to find its text
     for exclusion in exclusions:
+        if exclusion["text"].startswith("function"):
+            exclusion["used"] = sum(len(spans(file.read_text().splitlines(), exclusion["text"]))
+                                    for file in Path("rtl").glob("*.sv")
+                                    if fnmatch(str(file), exclusion["file"]))
         if not exclusion["used"]:
-            failed.append(f"exclusion at {EXCLUDE_FILE} line {exclusion['where']} matches no point")
+            failed.append(f"exclusion at {EXCLUDE_FILE} line {exclusion['where']} matches nothing")
 
     by_unit = defaultdict(list)
     by_file = defaultdict(list)
@@ -187,7 +212,11 @@ def report(points, exclusions):
 
     print(f"\nexcluded points by line of {EXCLUDE_FILE}:")
     for exclusion in exclusions:
-        print(f"  line {exclusion['where']:>2}: {exclusion['used']:>3} points, {exclusion['reached']} reached")
+        if exclusion["text"].startswith("function"):
+            print(f"  line {exclusion['where']:>2}: {exclusion['used']:>3} source lines left uninstrumented")
+        else:
+            print(f"  line {exclusion['where']:>2}: {exclusion['used']:>3} points, "
+                  f"{exclusion['reached']} reached")
     return failed
 
 
@@ -200,8 +229,9 @@ def run_tests(test_list, build, cov):
     if not real:
         sys.exit("coverage: verilator not found")
     (cov / "bin").mkdir(parents=True, exist_ok=True)
-    config = cov / "testbench_off.vlt"
-    config.write_text('`verilator_config\ncoverage_off -file "dv/*"\ncoverage_off -file "syn/*"\n')
+    config = cov / "coverage_off.vlt"
+    config.write_text("\n".join(['`verilator_config', 'coverage_off -file "dv/*"',
+                                 'coverage_off -file "syn/*"'] + build_exclusions()) + "\n")
     wrapper = cov / "bin" / "verilator"
     wrapper.write_text(f'#!/bin/sh\nexec {real} --coverage-line --coverage-user {config} "$@"\n')
     wrapper.chmod(0o755)
@@ -241,10 +271,12 @@ def run_tests(test_list, build, cov):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("test_list")
+    parser.add_argument("test_list", nargs="?")
     parser.add_argument("--report-only", action="store_true",
                         help="read the data of the last run without building or running")
     args = parser.parse_args()
+    if not args.test_list and not args.report_only:
+        parser.error("a test list is needed unless --report-only is given")
 
     build = Path(os.environ.get("BUILD", "build")).resolve()
     cov = build / "coverage"
