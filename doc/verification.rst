@@ -310,7 +310,8 @@ Exclusions
 Every exclusion is a line of ``dv/coverage_exclude.txt`` with a file
 pattern, the point kinds it applies to, a piece of text and the reason. A
 point is left out when it spans a line holding the text. A text that opens
-a function or an ```ifndef`` block takes in the whole function or block.
+a function or an ```ifndef`` block takes in the whole function or block,
+and a function named this way is also left uninstrumented at build time.
 The report gives for each line how many points it removed and how many of
 them were reached.
 
@@ -319,7 +320,12 @@ arm that the encoding leaves unreachable, functions evaluated only at
 elaboration and the checking code under ```ifndef SYNTHESIS``. One rule
 covers a gap of the tool: Verilator 5.052 counts an arm after its last
 statement, so an arm that ends in ``return`` never counts, even when it
-runs. Code that no test happens to reach is never excluded. It stays in the
+runs. The small helpers of the FMA core that place the element sections
+are called only with constant element numbers. Instrumented, their
+thousands of inlined copies could not be folded and the FMA testbench ran
+about five times slower, so they are left out at build time.
+
+Code that no test happens to reach is never excluded. It stays in the
 figures until a test reaches it.
 
 Cover points
