@@ -49,7 +49,11 @@ def read_points(dat):
         if not match:
             sys.exit(f"coverage: unparsed line in {dat}: {text[:80]}")
         fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
-        key = (fields["f"], int(fields["l"]), fields.get("t", ""), fields.get("o", ""), fields.get("n", ""))
+        # Bins of a covergroup share its line and column, so they keep their
+        # names, which hold no instance path
+        name = fields.get("h", "") if fields.get("t") == "covergroup" else ""
+        key = (fields["f"], int(fields["l"]), fields.get("t", ""), fields.get("o", ""),
+               fields.get("n", ""), name)
         if key in points:
             points[key]["count"] += int(match.group(2))
         else:
@@ -57,6 +61,7 @@ def read_points(dat):
                 "file": fields["f"], "line": int(fields["l"]), "type": fields.get("t", ""),
                 "kind": fields.get("o", ""), "lines": line_set(fields.get("S", "")),
                 "module": fields.get("page", "").partition("/")[2],
+                "bin": name, "bin_type": fields.get("bin_type", ""),
                 "count": int(match.group(2)),
             }
     return list(points.values())
@@ -203,12 +208,26 @@ def report(points, exclusions):
         if (lines[1] and percent(*lines) < TARGET) or (branches[1] and percent(*branches) < TARGET):
             print(f"  {file:<34} lines {shown(*lines)}, branches {shown(*branches)}")
 
-    covers = [point for point in points if point["type"] == "user"]
-    missed = [point for point in covers if point["count"] == 0]
-    print(f"\ncover points: {len(covers) - len(missed)} of {len(covers)} reached")
-    for point in sorted(missed, key=lambda point: (point["file"], point["line"])):
-        print(f"  not reached: {point['module']}.{point['kind']} ({point['file']}:{point['line']})")
-        failed.append(f"cover point {point['module']}.{point['kind']} not reached")
+    # Cover properties and covergroup bins. Ignore and default bins are no
+    # goal, and an illegal bin fails when it is hit.
+    properties = [point for point in points if point["type"] == "user"]
+    bins = [point for point in points if point["type"] == "covergroup" and not point["bin_type"]]
+    illegal = [point for point in points
+               if point["type"] == "covergroup" and point["bin_type"] == "illegal" and point["count"]]
+    unknown = {point["bin_type"] for point in points if point["type"] == "covergroup"} - {
+        "", "ignore", "illegal", "default"}
+    for kind in sorted(unknown):
+        failed.append(f"covergroup bins of unknown kind {kind}")
+    for title, covers, name in (("cover properties", properties, lambda point: f"{point['module']}.{point['kind']}"),
+                                ("covergroup bins", bins, lambda point: point["bin"])):
+        missed = [point for point in covers if point["count"] == 0]
+        print(f"\n{title}: {len(covers) - len(missed)} of {len(covers)} reached")
+        for point in sorted(missed, key=lambda point: (point["file"], point["line"], point["bin"])):
+            print(f"  not reached: {name(point)} ({point['file']}:{point['line']})")
+            failed.append(f"{name(point)} not reached")
+    for point in illegal:
+        print(f"  illegal bin hit {point['count']} times: {point['bin']} ({point['file']}:{point['line']})")
+        failed.append(f"illegal bin {point['bin']} hit")
 
     print(f"\nexcluded points by line of {EXCLUDE_FILE}:")
     for exclusion in exclusions:
