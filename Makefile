@@ -3,17 +3,24 @@ BUILD ?= build
 TOP_F := rtl/mvu_top.f
 export TMPDIR ?= /tmp
 
-.PHONY: all check lint test elab mutants test-mutants model fpvec clean
+.PHONY: all check lint test elab mutants test-mutants coverage-mutants model fpvec clean
 
 all: check
 
 # The test command that CI runs. Elaboration is one long Yosys process, so
 # it runs beside the tests and mutants instead of ahead of them.
 check: lint
-	$(MAKE) --no-print-directory -j2 --output-sync=target elab test-mutants
+	$(MAKE) --no-print-directory -j2 --output-sync=target elab coverage-mutants
 
 test-mutants: test
 	$(MAKE) --no-print-directory mutants
+
+# CI takes the verdicts of the test list from the coverage run, so the list
+# runs once. The mutants run even when a figure is missed, and the check
+# fails afterwards.
+coverage-mutants:
+	$(MAKE) --no-print-directory coverage; status=$$?; \
+	$(MAKE) --no-print-directory mutants && exit $$status
 
 lint:
 	verilator --lint-only -Wall rtl/lint.vlt -f $(TOP_F) --top-module mvu_top

@@ -220,17 +220,18 @@ Make targets
      - every line of ``dv/tests.list`` (unit and top-level tests on fixed
        seeds, with backpressure, errors, kills and reset under traffic, the
        measured targets and the FP sample)
-     - CI
+     - CI, through ``coverage``
    * - ``elab``
      - Yosys reads the whole design and checks for latches, combinational
        loops, undriven and multiply driven nets
-     - CI, beside ``test`` and ``mutants``
+     - CI, beside ``coverage`` and ``mutants``
    * - ``model``
      - Murphi models of the kill and commit protocol, checked with rumur
      - outside CI
    * - ``coverage``
-     - line and branch coverage (90 %) and the cover points below
-     - later
+     - the test list built with coverage, line and branch coverage (90 %)
+       and the cover points below
+     - CI, in place of ``test``
    * - ``formal``
      - SymbiYosys proofs of ordering, nothing lost or duplicated and
        progress, at small sizes
@@ -260,15 +261,16 @@ It generates the same FP samples and Spike logs as ``make test`` and then
 runs ``dv/coverage.py``, which hands the list to the test runner with
 Verilator's ``--coverage-line`` and ``--coverage-user`` added to every bench
 build. Each test run writes its own data file. The runner gives the same
-verdicts as in ``make test``, known failures included, so one coverage run
-can take the place of the test run instead of running the list twice.
-``COV_LIST`` names another list, and ``dv/coverage.py --report-only`` reads
-the data of the last run again.
+verdicts as in ``make test``, known failures included, so CI runs
+``make coverage`` in place of ``make test`` and the list runs once.
+``make check`` starts the mutants after it even when a coverage figure is
+missed, and fails at the end. ``COV_LIST`` names another list, and
+``dv/coverage.py --report-only`` reads the data of the last run again.
 
-Only ``rtl/*.sv`` is counted. The testbench code is built without line
-coverage, which keeps the top-level bench small, but its cover properties
-are kept. A run that fails or times out writes no data, so what only that
-test reaches is missing from the figures.
+Only ``rtl/*.sv`` is counted for lines and branches. The testbench code is
+built without line coverage, which keeps the top-level bench small, but its
+cover properties and covergroups are kept. A run that fails or times out
+writes no data, so what only that test reaches is missing from the figures.
 
 Counting
 --------
@@ -297,12 +299,18 @@ modules and for the whole block. The report prints these figures, the files
 below 90 % and every cover point not reached. It fails when
 
 * a figure misses 90 %, or a unit has no data,
-* a cover point was not reached (every ``cover property`` of the RTL and the
-  testbenches that appears in the data counts, so new points join without
-  a change to the script),
+* a cover point was not reached, or an illegal bin was hit,
 * a test fails that is not a known failure, or a test passed without
   writing data,
 * a line of the exclusion file cannot be parsed or matches no point.
+
+Cover points are read from the merged data file, because
+``get_coverage()`` of a Verilator covergroup returns 0. Every
+``cover property`` of the RTL and the testbenches counts, and so does every
+bin of a covergroup, the bins of a cross included. Ignore and default bins
+are no goal. Verilator does not write ``option.at_least`` into the data, so
+a bin counts as reached after one hit. New points join without a change to
+the script.
 
 Exclusions
 ----------

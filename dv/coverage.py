@@ -207,6 +207,11 @@ def report(points, exclusions):
         lines, branches = figures(by_file[file])
         if (lines[1] and percent(*lines) < TARGET) or (branches[1] and percent(*branches) < TARGET):
             print(f"  {file:<34} lines {shown(*lines)}, branches {shown(*branches)}")
+            missed = defaultdict(int)
+            for point in by_file[file]:
+                if point["type"] in ("line", "branch") and not point.get("excluded") and not point["count"]:
+                    missed[point["kind"]] += 1
+            print(f"  {'':<34} missed: " + ", ".join(f"{missed[kind]} {kind}" for kind in sorted(missed)))
 
     # Cover properties and covergroup bins. Ignore and default bins are no
     # goal, and an illegal bin fails when it is hit.
