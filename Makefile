@@ -3,26 +3,27 @@ BUILD ?= build
 TOP_F := rtl/mvu_top.f
 export TMPDIR ?= /tmp
 
-.PHONY: all check check-elab check-test-mutants lint test elab mutants model fpvec long clean
+.PHONY: all check check-coverage-mutants lint test elab mutants coverage model fpvec long formal clean
 
 all: check
 
 # Run one target in a sub-make and print its wall time, also when it fails
-timed = @start=$$(date +%s); $(MAKE) --no-print-directory $(1); status=$$?; \
-	echo "make $(1): $$(( $$(date +%s) - start )) s wall time, exit $$status"; exit $$status
+timed-%:
+	@start=$$(date +%s); $(MAKE) --no-print-directory $*; status=$$?; \
+	echo "make $*: $$(( $$(date +%s) - start )) s wall time, exit $$status"; exit $$status
 
 # The test command that CI runs. Elaboration is one long Yosys process, so
-# it runs beside the tests and mutants instead of ahead of them.
+# it runs beside the coverage run, the mutants and the proofs. The coverage
+# run builds the test list with coverage and gives its verdicts, so the list
+# runs once. The mutants run even when a coverage figure is missed, and the
+# check fails afterwards.
 check:
-	$(call timed,lint)
-	$(MAKE) --no-print-directory -j2 --output-sync=target check-elab check-test-mutants
+	@$(MAKE) --no-print-directory timed-lint
+	$(MAKE) --no-print-directory -j3 --output-sync=target timed-elab check-coverage-mutants timed-formal
 
-check-elab:
-	$(call timed,elab)
-
-check-test-mutants:
-	$(call timed,test)
-	$(call timed,mutants)
+check-coverage-mutants:
+	@$(MAKE) --no-print-directory timed-coverage; status=$$?; \
+	$(MAKE) --no-print-directory timed-mutants && exit $$status
 
 lint:
 	verilator --lint-only -Wall rtl/lint.vlt -f $(TOP_F) --top-module mvu_top
@@ -46,6 +47,23 @@ test:
 
 mutants:
 	BUILD=$(BUILD) bash dv/mutants/run.sh
+
+# Line and branch coverage of the RTL and the cover points, over the tests of
+# COV_LIST (dv/tests.list by default). Its runs give the same verdicts as
+# make test, from benches built with coverage.
+coverage:
+	mkdir -p $(BUILD)
+	python3 dv/ref/gen_fp_vectors.py --out $(BUILD)/fpvec/ci --count 2000 --seed 1
+	python3 dv/unit/fma/gen_fma_vectors.py --op all --width all --rm all --count 2000 --seed 1 \
+		> $(BUILD)/fpvec/fma_sample.txt
+	python3 dv/unit/perm_fadd/gen_perm_fadd_vectors.py --op all --width all --rm all --count 2000 --seed 1 \
+		> $(BUILD)/fpvec/perm_fadd_sample.txt
+	python3 dv/unit/fdiv/gen_fdiv_vectors.py --list dv/unit/fdiv/fpvec.list --count 100 --seed 1 \
+		> $(BUILD)/fpvec/fdiv_sample.txt
+	bash dv/spike/run_spike.sh $(BUILD)/spike
+	BUILD=$(BUILD) python3 dv/coverage.py $(or $(COV_LIST),dv/tests.list)
+
+.PHONY: coverage
 
 # FP acceptance run, outside CI: FPVEC_COUNT operand sets (default one million)
 # for every operation, format and rounding mode of the FP unit testbenches
