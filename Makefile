@@ -43,6 +43,11 @@ mutants:
 fpvec:
 	BUILD=$(BUILD) bash dv/fpvec.sh
 
+# SymbiYosys proofs at small sizes, two at a time (dv/formal)
+.PHONY: formal
+formal:
+	BUILD=$(BUILD) bash dv/formal/run.sh
+
 model:
 	$(MAKE) -C model BUILD=$(abspath $(BUILD))/model all counterexamples
 
