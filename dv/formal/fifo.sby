@@ -1,16 +1,21 @@
 [tasks]
-depth3
-depth4
+depth3 prove
+depth4 prove
+cover3 cover
 
 [options]
-mode prove
+prove: mode prove
+cover: mode cover
+cover: depth 8
 
 [engines]
-abc pdr
+prove: abc pdr
+cover: smtbmc bitwuzla
 
 [script]
 depth3: read_slang --single-unit -D SYNTHESIS -D FORMAL -I . mvu_pkg.sv mvu_fifo.sv mvu_fifo_check.sv mvu_fifo_bind.sv fifo_top.sv --top fifo_top -G DEPTH=3
 depth4: read_slang --single-unit -D SYNTHESIS -D FORMAL -I . mvu_pkg.sv mvu_fifo.sv mvu_fifo_check.sv mvu_fifo_bind.sv fifo_top.sv --top fifo_top -G DEPTH=4
+cover3: read_slang --single-unit -D SYNTHESIS -D FORMAL -I . mvu_pkg.sv mvu_fifo.sv mvu_fifo_check.sv mvu_fifo_bind.sv fifo_top.sv --top fifo_top -G DEPTH=3
 prep -top fifo_top
 
 [files]

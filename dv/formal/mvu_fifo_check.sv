@@ -62,6 +62,9 @@ module mvu_fifo_check #(
   `MVU_PROVE(FifoCount, 1'b1, count_o == held_q, clk_i, rst_ni)
   `MVU_PROVE(FifoPopValid, 1'b1, pop_valid_o == (held_q != '0), clk_i, rst_ni)
   `MVU_PROVE(FifoPushReady, 1'b1, push_ready_o == (held_q != CountW'(DEPTH)), clk_i, rst_ni)
+  `MVU_WITNESS(FifoFills, !push_ready_o && pop_ready_i, clk_i, rst_ni)
+  `MVU_WITNESS(FifoFlushedWithItems, flush_i && held_q > CountW'(1), clk_i, rst_ni)
+
   `MVU_PROVE(FifoPopOldest, pop_valid_o, pop_data_o == items_q[0], clk_i, rst_ni)
 
 endmodule

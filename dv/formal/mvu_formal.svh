@@ -18,6 +18,11 @@
   always_comb begin \
     if ((rst_n) && (guard)) name: assume (claim); \
   end
+
+`define MVU_WITNESS(name, event, clk, rst_n) \
+  always_comb begin \
+    if (rst_n) name: cover (event); \
+  end
 `else
 `define MVU_PROVE(name, guard, claim, clk, rst_n) \
   `MVU_ASSERT(name, (guard) |-> (claim), clk, rst_n)
@@ -25,6 +30,9 @@
 // The rules a proof assumes of its surroundings are checked in simulation
 `define MVU_ASSUME(name, guard, claim, clk, rst_n) \
   `MVU_ASSERT(name, (guard) |-> (claim), clk, rst_n)
+
+`define MVU_WITNESS(name, event, clk, rst_n) \
+  `MVU_COVER(name, event, clk, rst_n)
 `endif
 
 `endif

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Run the SymbiYosys proofs of dv/formal, two at a time, and print one line each
+# Run every SymbiYosys task of dv/formal, two at a time, one line each
 set -u
 here=$(cd "$(dirname "$0")" && pwd)
 work=${BUILD:-build}/formal
@@ -8,11 +8,11 @@ limit=${FORMAL_TIMEOUT:-600}
 mkdir -p "$work"
 work=$(cd "$work" && pwd)
 
-for tool in sby yosys yosys-smtbmc yices-smt2 yosys-abc; do
+for tool in sby yosys yosys-smtbmc yosys-abc bitwuzla; do
   command -v "$tool" > /dev/null || { echo "formal: $tool not found"; exit 1; }
 done
 
-# One proof is one task of one .sby file, named file:task
+# A task is named file:task, or file: when the file has no tasks
 proofs=()
 for file in "$here"/*.sby; do
   name=$(basename "$file" .sby)
@@ -23,30 +23,43 @@ for file in "$here"/*.sby; do
     for task in $tasks; do proofs+=("$name:$task"); done
   fi
 done
+[ "${#proofs[@]}" -gt 0 ] || { echo "formal: no .sby files in $here"; exit 1; }
 
 prove() {
   local here=$1 work=$2 limit=$3 proof=$4
   local name=${proof%%:*} task=${proof#*:}
   local dir=$work/$name${task:+_$task}
-  local start end status engine mode depth
+  local start end status engine mode depth kind
   start=$(date +%s)
+  rm -rf "$dir"
   (cd "$here" && timeout "$limit" sby -f -d "$dir" "$name.sby" $task > "$dir.log" 2>&1)
   end=$(date +%s)
-  status=$(cat "$dir/status" 2>/dev/null | awk '{print $1}')
-  [ -n "$status" ] || status="NO VERDICT (timeout or crash, log in $dir.log)"
-  engine=$(awk '/^\[engines\]/ {on = 1; next} /^\[/ {on = 0} on && NF' "$dir/config.sby" 2>/dev/null | head -1)
-  mode=$(awk '$1 == "mode" {print $2}' "$dir/config.sby" 2>/dev/null)
-  depth=$(awk '$1 == "depth" {print $2}' "$dir/config.sby" 2>/dev/null)
-  case $mode in
-    prove) mode="full proof, induction depth ${depth:-20}";;
-    bmc) mode="bounded, depth ${depth:-20}";;
+
+  # Only the status file counts, and a run without one has no verdict
+  status=$(awk 'NR == 1 {print $1}' "$dir/status" 2> /dev/null)
+  [ -n "$status" ] || status="NO-VERDICT"
+  engine=$(awk '/^\[engines\]/ {on = 1; next} /^\[/ {on = 0} on && NF' "$dir/config.sby" 2> /dev/null |
+    head -1)
+  mode=$(awk '$1 == "mode" {print $2}' "$dir/config.sby" 2> /dev/null)
+  depth=$(awk '$1 == "depth" {print $2}' "$dir/config.sby" 2> /dev/null)
+  case "$mode:$engine" in
+    prove:abc\ pdr) kind="unbounded, PDR";;
+    prove:*) kind="unbounded, k-induction depth ${depth:-20}";;
+    bmc:*) kind="bounded, depth ${depth:-20}";;
+    cover:*) kind="cover, up to depth ${depth:-20}";;
+    *) kind="unknown mode";;
   esac
-  printf '%-22s %-6s %-28s %-36s %4d s\n' "$name${task:+ $task}" "$status" "$engine" "$mode" $((end - start))
+  printf '%-16s %-10s %-18s %-32s %4d s\n' "$name${task:+:$task}" "$status" "$engine" "$kind" \
+    $((end - start))
 }
 export -f prove
 
-results=$(printf '%s\n' "${proofs[@]}" | xargs -P "$jobs" -I{} bash -c 'prove "$@"' _ "$here" "$work" "$limit" {})
+begin=$(date +%s)
+results=$(printf '%s\n' "${proofs[@]}" |
+  xargs -P "$jobs" -I{} bash -c 'prove "$@"' _ "$here" "$work" "$limit" {})
 printf '%s\n' "$results"
-failed=$(printf '%s\n' "$results" | awk '$0 !~ / PASS /' | grep -c .)
-echo "formal: $(( ${#proofs[@]} - failed )) passed, $failed failed"
+total=$(printf '%s\n' "$results" | grep -c .)
+passed=$(printf '%s\n' "$results" | awk '$2 == "PASS"' | grep -c .)
+failed=$((${#proofs[@]} - passed))
+echo "formal: $passed passed, $failed failed of ${#proofs[@]} ($total reported), $(($(date +%s) - begin)) s"
 [ "$failed" -eq 0 ]
