@@ -8,5 +8,10 @@ rtl/mvu_issue_decode.sv
 rtl/mvu_issue_resolve.sv
 rtl/mvu_issue_retire.sv
 rtl/mvu_issue.sv
++incdir+dv/formal
+dv/formal/mvu_fifo_check.sv
+dv/formal/mvu_fifo_bind.sv
+dv/formal/mvu_issue_retire_check.sv
+dv/formal/mvu_issue_retire_bind.sv
 dv/unit/issue/issue_bench.sv
 dv/unit/issue/tb_issue.sv
