@@ -3,14 +3,14 @@ BUILD ?= build
 TOP_F := rtl/mvu_top.f
 export TMPDIR ?= /tmp
 
-.PHONY: all check lint test elab mutants test-mutants model fpvec clean
+.PHONY: all check lint test elab mutants test-mutants model fpvec formal clean
 
 all: check
 
 # The test command that CI runs. Elaboration is one long Yosys process, so
 # it runs beside the tests and mutants instead of ahead of them.
 check: lint
-	$(MAKE) --no-print-directory -j2 --output-sync=target elab test-mutants
+	$(MAKE) --no-print-directory -j2 --output-sync=target elab test-mutants formal
 
 test-mutants: test
 	$(MAKE) --no-print-directory mutants
@@ -43,8 +43,7 @@ mutants:
 fpvec:
 	BUILD=$(BUILD) bash dv/fpvec.sh
 
-# SymbiYosys proofs at small sizes, two at a time (dv/formal)
-.PHONY: formal
+# SymbiYosys proofs and their cover tasks, two at a time
 formal:
 	BUILD=$(BUILD) bash dv/formal/run.sh
 

@@ -202,6 +202,86 @@ A row leaves it only when it does not build or its line is gone, and later
 draws only add rows. A unit joins ``ci_units`` in the landing where its own
 tests first pass.
 
+Formal proofs
+=============
+
+``make formal`` (``dv/formal/run.sh``) runs SymbiYosys on the blocks whose
+ordering rules are easiest to get wrong and hardest to reach in simulation.
+Each checker keeps a small model of what the block owes, built from the
+block's ports, and compares it with the block every cycle. A proof harness
+leaves every input free except for the rules the checker assumes of the
+block's surroundings. The same checkers are bound into the unit testbenches
+(``unit/issue``, ``unit/seq``, ``unit/vrf``, ``unit/lsu``), where the
+assumptions become assertions as well, so a testbench that breaks one of
+them fails.
+
+The sby front end reads no implication, so the properties are immediate
+assertions on the present cycle over checker state. Proofs use k-induction
+on SMT (``smtbmc bitwuzla``) or PDR (``abc pdr``). Both give an unbounded
+proof, and the depth below is the induction depth. Every proof has a cover
+task, a bounded search that must reach a few named events (a kill that cuts
+the retire table, a read held back by an older write), so a proof whose
+assumptions rule out all traffic fails. A task that ends without a verdict,
+including one stopped by the 600-second limit, fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 15 15
+
+   * - Proof
+     - What is shown
+     - Size
+     - Engine, depth
+   * - ``fifo``
+     - ``mvu_fifo`` against a reference queue: every pushed item pops once,
+       in order, with the right count, valid and ready, and a flush empties
+       it.
+     - depth 3 and 4, 2-bit items
+     - PDR
+   * - ``retire``
+     - ``mvu_issue_retire`` against a queue of the entries owed a response:
+       the head responds exactly when its slot is ready and no trap blocks,
+       with the head's tag, a vector head retires its own slot, and a kill
+       cuts the queue behind the commit pointer's entry (behind the head
+       after a trap response).
+     - full (16 entries)
+     - k-induction, 1
+   * - ``seq``
+     - ``mvu_seq`` against a slot model. No request is passed to the
+       register file while an older slot may still write a group it reads
+       (including its mask group), or while an older slot may still write or
+       read its destination group. A passed request stays passed until taken
+       or flushed. No compute uop is dispatched and no compute request with
+       a destination is passed while an older memory slot's pre-pass is
+       open or faulted. The model's invariants are proved first, and the
+       claims are then proved with those invariants assumed.
+     - full (8 slots, 64 groups)
+     - k-induction, 1
+   * - ``vrf_arb``
+     - Operand and write arbiters of ``mvu_vrf``: at most one read and one
+       write per bank and cycle, every grant of a bank served by that read,
+       no bank idle while a request bids for it, no winner beaten by another
+       bidder, and a bid that no other bidder beats granted in the cycle it
+       is made.
+     - full
+     - k-induction, 1
+
+The arbiters grant the oldest slot first, with a yielding requester behind
+every other and the lower requester index on a tie. The bound we prove is
+therefore relative. A bid that nobody beats is granted in the cycle it is
+made, and in every cycle a bid waits the bank serves a bid that beats it. A
+bid thus waits at most as many cycles as the bank has reads or writes of
+bids that beat it. How long the collector takes for a whole request is not
+proved.
+
+The assumptions are the block's interface rules, among them: pushes into the
+retire table only into room and never in the kill cycle, each slot in at
+most one table entry, operand requests only from live slots of the
+requester's own unit and held until taken, reports only for live slots, and
+slot ages that form a strict order. Writes of the memory units are not gated
+by ``mvu_seq``, so the pre-pass rule for loads is left to ``mvu_lsu_data``
+and the top-level checks.
+
 Make targets
 ============
 
@@ -233,8 +313,8 @@ Make targets
      - later
    * - ``formal``
      - SymbiYosys proofs of ordering, nothing lost or duplicated and
-       progress, at small sizes
-     - later
+       progress (``dv/formal``, see `Formal proofs`_)
+     - CI
    * - ``mutants``
      - 30 one-line RTL faults, each run against the test that should catch
        it (``dv/mutants/run.sh``)
