@@ -12,4 +12,7 @@ rtl/mvu_lsu_load.sv
 rtl/mvu_lsu_store_beat.sv
 rtl/mvu_lsu_store.sv
 rtl/mvu_lsu_data.sv
++incdir+dv/formal
+dv/formal/mvu_fifo_check.sv
+dv/formal/mvu_fifo_bind.sv
 dv/unit/lsu/tb_lsu.sv

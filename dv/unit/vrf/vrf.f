@@ -9,4 +9,7 @@ rtl/mvu_vrf_collect.sv
 rtl/mvu_vrf_read_arb.sv
 rtl/mvu_vrf_write_arb.sv
 rtl/mvu_vrf.sv
++incdir+dv/formal
+dv/formal/mvu_vrf_arb_check.sv
+dv/formal/mvu_vrf_arb_bind.sv
 dv/unit/vrf/tb_vrf.sv
