@@ -265,6 +265,16 @@ including one stopped by the 600-second limit, fails.
        is made.
      - full
      - k-induction, 1
+   * - ``lsu_read``
+     - Read ids and reorder buffer of the load path
+       (``mvu_lsu_load_read``) against a model of the bursts in flight. A
+       burst is issued only on a free id and into room, its AR length is the
+       length it reserved, every read beat is written to the buffer in the
+       next cycle, in the next slot of its own burst and with that burst's
+       load entry, no slot is written twice, and every reserved slot is
+       owed to exactly one burst until it is written.
+     - 4 ids, 8 buffer slots, bursts of up to 4 beats
+     - k-induction, 1
 
 The arbiters grant the oldest slot first, with a yielding requester behind
 every other and the lower requester index on a tie. The bound we prove is
@@ -280,7 +290,11 @@ most one table entry, operand requests only from live slots of the
 requester's own unit and held until taken, reports only for live slots, and
 slot ages that form a strict order. Writes of the memory units are not gated
 by ``mvu_seq``, so the pre-pass rule for loads is left to ``mvu_lsu_data``
-and the top-level checks.
+and the top-level checks. The read-side proof assumes that the R channel
+returns beats only of bursts it was sent, with ``last`` on the final beat,
+and that the drain takes only written slots. That the drain then hands each
+slot to the run it belongs to (``mvu_lsu_load_merge``) is not proved, and
+neither are the store side and the ordering between loads and stores.
 
 Make targets
 ============
