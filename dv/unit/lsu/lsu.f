@@ -15,4 +15,6 @@ rtl/mvu_lsu_data.sv
 +incdir+dv/formal
 dv/formal/mvu_fifo_check.sv
 dv/formal/mvu_fifo_bind.sv
+dv/formal/mvu_lsu_read_check.sv
+dv/formal/mvu_lsu_read_bind.sv
 dv/unit/lsu/tb_lsu.sv
