@@ -83,19 +83,22 @@ Invariants
    * - No element group is read before its producer writes it.
      - An assertion in ``mvu_seq`` recomputes the RAW condition from the
        slot masks for every forwarded request. End to end, the model
-       compares every register write.
+       compares every register write. The ``seq`` proof shows it for every
+       request (`Formal proofs`_).
    * - No instruction younger than an uncleared pre-pass writes
        architectural state.
      - Assertions flag a register write or an AXI write burst of a slot
        that is neither committed nor the commit pointer, or that is in the
        same cycle's ``flush_o``. After every kill the testbench compares
        registers and memory with the model, which has applied only the
-       instructions that responded.
+       instructions that responded. The ``seq`` proof shows that no compute
+       uop is dispatched or given a register write behind an open pre-pass.
    * - Every accepted instruction gets exactly one response, in order,
        unless a kill flushed it.
      - The core model keeps the accepted tags in a queue and matches each
        response against its head. At ``kill_done_o`` the rest of the queue
-       counts as flushed. The watchdog catches a missing response.
+       counts as flushed. The watchdog catches a missing response. The
+       ``retire`` proof shows the rule for the retire table.
 
 Spike comparison
 ================
@@ -222,7 +225,10 @@ proof, and the depth below is the induction depth. Every proof has a cover
 task, a bounded search that must reach a few named events (a kill that cuts
 the retire table, a read held back by an older write), so a proof whose
 assumptions rule out all traffic fails. A task that ends without a verdict,
-including one stopped by the 600-second limit, fails.
+including one stopped by the 600-second limit, fails. Tasks at the shipped
+size of a block that is proved smaller by default take several minutes each,
+so they run only with ``make formal FORMAL_FULL=1`` and are listed as skipped
+otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -255,7 +261,8 @@ including one stopped by the 600-second limit, fails.
        a destination is passed while an older memory slot's pre-pass is
        open or faulted. The model's invariants are proved first, and the
        claims are then proved with those invariants assumed.
-     - full (8 slots, 64 groups)
+     - 4 slots and 16 groups, and the shipped 8 slots and 64 groups with
+       ``FORMAL_FULL=1``
      - k-induction, 1
    * - ``vrf_arb``
      - Operand and write arbiters of ``mvu_vrf``: at most one read and one

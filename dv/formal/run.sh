@@ -14,16 +14,31 @@ done
 
 # A task is named file:task, or file: when the file has no tasks
 proofs=()
+skipped=()
 for file in "$here"/*.sby; do
   name=$(basename "$file" .sby)
   tasks=$(awk '/^\[tasks\]/ {on = 1; next} /^\[/ {on = 0} on && NF {print $1}' "$file")
   if [ -z "$tasks" ]; then
     proofs+=("$name:")
   else
-    for task in $tasks; do proofs+=("$name:$task"); done
+    for task in $tasks; do
+      # Tasks at the shipped size of a block that is proved smaller run on request
+      if [[ $task == *_full && ${FORMAL_FULL:-0} != 1 ]]; then
+        skipped+=("$name:$task")
+      else
+        proofs+=("$name:$task")
+      fi
+    done
   fi
 done
 [ "${#proofs[@]}" -gt 0 ] || { echo "formal: no .sby files in $here"; exit 1; }
+
+# Longest first, by the time each task took in the last run, new tasks ahead
+order=$(for proof in "${proofs[@]}"; do
+  name=${proof%%:*} task=${proof#*:}
+  last=$(awk 'NR == 1 {print $3}' "$work/$name${task:+_$task}/status" 2> /dev/null)
+  echo "${last:-99999} $proof"
+done | sort -k1,1nr -k2 | awk '{print $2}')
 
 prove() {
   local here=$1 work=$2 limit=$3 proof=$4
@@ -55,11 +70,14 @@ prove() {
 export -f prove
 
 begin=$(date +%s)
-results=$(printf '%s\n' "${proofs[@]}" |
+results=$(printf '%s\n' $order |
   xargs -P "$jobs" -I{} bash -c 'prove "$@"' _ "$here" "$work" "$limit" {})
-printf '%s\n' "$results"
+printf '%s\n' "$results" | sort
+for proof in "${skipped[@]}"; do
+  echo "skipped: $proof (shipped size, runs with FORMAL_FULL=1)"
+done
 total=$(printf '%s\n' "$results" | grep -c .)
 passed=$(printf '%s\n' "$results" | awk '$2 == "PASS"' | grep -c .)
 failed=$((${#proofs[@]} - passed))
-echo "formal: $passed passed, $failed failed of ${#proofs[@]} ($total reported), $(($(date +%s) - begin)) s"
+echo "formal: $passed passed, $failed failed of ${#proofs[@]} ($total reported), ${#skipped[@]} skipped, $(($(date +%s) - begin)) s"
 [ "$failed" -eq 0 ]

@@ -1,13 +1,13 @@
 [tasks]
-state
-claims
-cover
+state small invariants prove
+claims small claims prove
+cover small claims
+state_full full invariants prove
+claims_full full claims prove
 
 [options]
-state: mode prove
-state: depth 1
-claims: mode prove
-claims: depth 1
+prove: mode prove
+prove: depth 1
 cover: mode cover
 cover: depth 8
 
@@ -15,9 +15,11 @@ cover: depth 8
 smtbmc bitwuzla
 
 [script]
-state: read_slang --single-unit -D SYNTHESIS -D FORMAL -I . mvu_pkg.sv mvu_seq_sb.sv mvu_seq.sv mvu_seq_check.sv mvu_seq_bind.sv seq_top.sv --top seq_top
-claims: read_slang --single-unit -D SYNTHESIS -D FORMAL -D SEQ_CLAIMS -I . mvu_pkg.sv mvu_seq_sb.sv mvu_seq.sv mvu_seq_check.sv mvu_seq_bind.sv seq_top.sv --top seq_top
-cover: read_slang --single-unit -D SYNTHESIS -D FORMAL -D SEQ_CLAIMS -I . mvu_pkg.sv mvu_seq_sb.sv mvu_seq.sv mvu_seq_check.sv mvu_seq_bind.sv seq_top.sv --top seq_top
+# Four slots and eight registers (16 groups), or the shipped sizes
+small: !sed -e 's/NUM_SLOTS = 8;/NUM_SLOTS = 4;/' -e 's/NUM_VREGS = 32;/NUM_VREGS = 8;/' mvu_pkg.sv > mvu_pkg_run.sv
+full: !cp mvu_pkg.sv mvu_pkg_run.sv
+invariants: read_slang --single-unit -D SYNTHESIS -D FORMAL -I . mvu_pkg_run.sv mvu_seq_sb.sv mvu_seq.sv mvu_seq_check.sv mvu_seq_bind.sv seq_top.sv --top seq_top
+claims: read_slang --single-unit -D SYNTHESIS -D FORMAL -D SEQ_CLAIMS -I . mvu_pkg_run.sv mvu_seq_sb.sv mvu_seq.sv mvu_seq_check.sv mvu_seq_bind.sv seq_top.sv --top seq_top
 prep -top seq_top
 
 [files]

@@ -6,7 +6,7 @@ cover
 prove: mode prove
 prove: depth 1
 cover: mode cover
-cover: depth 2
+cover: depth 1
 
 [engines]
 smtbmc bitwuzla
