@@ -64,7 +64,7 @@ prove() {
     cover:*) kind="cover, up to depth ${depth:-20}";;
     *) kind="unknown mode";;
   esac
-  printf '%-16s %-10s %-18s %-32s %4d s\n' "$name${task:+:$task}" "$status" "$engine" "$kind" \
+  printf '%-20s %-10s %-18s %-32s %4d s\n' "$name${task:+:$task}" "$status" "$engine" "$kind" \
     $((end - start))
 }
 export -f prove

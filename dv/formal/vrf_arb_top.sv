@@ -1,5 +1,5 @@
-// Proof harness of the register file's two arbiters, every input free within the assumptions of their checkers
-module vrf_arb_top
+// Proof harnesses of the register file's two arbiters, every input free within the assumptions of their checkers
+module vrf_read_arb_top
   import mvu_pkg::*;
 (
     input logic                   clk_i,
@@ -9,10 +9,7 @@ module vrf_arb_top
     input logic [            2:0] need      [NUM_RQ],
     input logic [     NUM_RQ-1:0] room,
     input logic [     NUM_RQ-1:0] yield_bid,
-    input logic [GROUP_IDX_W-1:0] group     [NUM_RQ][3],
-    input logic                   active,
-    input logic [     NUM_WP-1:0] wr_valid,
-    input wr_req_t                wr        [NUM_WP]
+    input logic [GROUP_IDX_W-1:0] group     [NUM_RQ][3]
 );
 
   logic [2:0] grant[NUM_RQ];
@@ -32,6 +29,19 @@ module vrf_arb_top
       .rd_en_o     (rd_en),
       .rd_addr_o   (rd_addr)
   );
+
+endmodule
+
+module vrf_write_arb_top
+  import mvu_pkg::*;
+(
+    input logic                 clk_i,
+    input logic                 rst_ni,
+    input logic [NUM_SLOTS-1:0] slot_older[NUM_SLOTS],
+    input logic                 active,
+    input logic [   NUM_WP-1:0] wr_valid,
+    input wr_req_t              wr        [NUM_WP]
+);
 
   logic [NUM_WP-1:0] wr_ready, wr_credit;
   wr_done_t wr_done[NUM_WP];
