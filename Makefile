@@ -70,6 +70,10 @@ coverage:
 fpvec:
 	BUILD=$(BUILD) bash dv/fpvec.sh
 
+# SymbiYosys proofs and their cover tasks, two at a time
+formal:
+	BUILD=$(BUILD) bash dv/formal/run.sh
+
 model:
 	$(MAKE) -C model BUILD=$(abspath $(BUILD))/model all counterexamples
 
