@@ -288,7 +288,8 @@ Cover points
    * - C7
      - Two requests for the same bank in one cycle, for each bank, and
        streamed operands of a conflicting pair at LMUL 2 and 4.
-     - ``mvu_vrf`` cover properties, top
+     - ``mvu_vrf`` cover properties, top (``fp_pairs64_m4``,
+       ``fp_pairs32_m4``, ``fp_pairs64_m2``, ``fp_pairs32_m2``)
    * - C8
      - A kill with the issue queue empty and full, during decode hold after
        a trap, with a pre-pass waiting for the TLB, with the pointer
@@ -319,6 +320,27 @@ Cover points
        at a 4 KiB and a 2 MiB page boundary, and a masked access whose first
        active element faults.
      - ``lsu/page_fault``, top
+
+FMA rate by register pairing
+============================
+
+The FMA rate target holds for a register-blocked ``vfmacc.vf`` kernel
+whatever registers it uses. ``fp_pairs64_m4``, ``fp_pairs32_m4``,
+``fp_pairs64_m2`` and ``fp_pairs32_m2`` run the kernel on every pair of the
+conflict table in the architecture document (section "Element layout and
+register file") at that LMUL, each way round as vs2 and accumulator, and on
+three conflict-free pairs as controls. In each run vs2 feeds the pair's
+accumulator on every fourth instruction and three filler accumulators, which
+share no bank with vs2, in between, so that no accumulator is read again
+within the FMA latency. The rate is counted in element groups per cycle
+between the completions of the 7th and the 43rd instruction, against one
+group per cycle. A test prints one line per pairing, compares every register
+and all of memory with the model after each pairing, and fails when any
+pairing is under 90 %. A conflicting pair takes a quarter of the
+instructions, so a pair read at half rate shows as 80 %.
+
+In this build every conflicting pairing measures 80.0 % and every control
+100.0 % (``make test``), and the four tests are listed as known failures.
 
 Known issues
 ============

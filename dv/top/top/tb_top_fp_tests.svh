@@ -606,6 +606,122 @@
                          sew, kernel_text, rate));
   endtask
 
+  // Bank of a register by the hash of the architecture document, worked out
+  // here apart from the design's own package
+  function automatic int fp_bank(int register);
+    bit [4:0] r = 5'(register);
+    return 2 * int'(r[4] ^ r[1]) + int'(r[3] ^ r[2] ^ r[0]);
+  endfunction
+
+  function automatic bit fp_banks_meet(int first, int second, int registers);
+    for (int k = 0; k < registers; k++)
+      if (fp_bank(first + k) == fp_bank(second + k)) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // One vs2/accumulator pairing of the FMA kernel. vs2 goes into the
+  // accumulator of the pairing on every fourth instruction and into three
+  // filler accumulators, which share no bank with vs2, in between. So every
+  // accumulator is read again at least 16 groups after its last read, which
+  // covers the FMA latency at LMUL 2. With the pairing on every other
+  // instruction the LMUL 2 controls reached only 66.7 percent. The figure is
+  // the group rate between the completions of instructions 6 and 42, so
+  // start and drain stay out of it. Every register and all of memory are
+  // then compared with the model.
+  task automatic fp_pair_rate(int sew, int code, int source, int accumulator, output real rate);
+    int registers = lmul_eighths(code) / 8;
+    int groups = vlmax(sew, code) * sew / 256;
+    int fillers[$];
+    int first;
+    bit [63:0] scalars[4];
+    for (int k = 1; k < 32 / registers && fillers.size() < 3; k++) begin
+      int candidate = (accumulator + k * registers) % 32;
+      if (candidate != source && !fp_banks_meet(source, candidate, registers))
+        fillers.push_back(candidate);
+    end
+    foreach (scalars[k]) scalars[k] = fp_scalar_of(sew, FP_TAME);
+
+    first = env.prog.size();
+    for (int k = 0; k <= 42; k++)
+      env.add(fp_named_vf("vfmacc", k % 4 == 0 ? accumulator : fillers[k % 4 - 1], source,
+                          scalars[k % 4]));
+    run_program();
+    rate = 0.0;
+    if (env.resp_cycle.exists(first + 6) && env.resp_cycle.exists(first + 42) &&
+        env.resp_cycle[first + 42] > env.resp_cycle[first + 6])
+      rate = 100.0 * real'(36 * groups) /
+             real'(env.resp_cycle[first + 42] - env.resp_cycle[first + 6]);
+
+    for (int r = 0; r < 32; r += 8) env.add(vs_whole(8, r, VA_DUMP + 64'(r * 64)));
+    env.add(ctl_item(IT_CHECK));
+    run_program();
+  endtask
+
+  // The FMA kernel on every register pairing that the conflict table of the
+  // architecture document lists at this LMUL, each way round, and on three
+  // conflict-free pairings as controls
+  task automatic test_fp_pairs(int sew, int code);
+    int conflicting_m4[8] = '{0, 12, 4, 8, 16, 28, 20, 24};
+    int conflicting_m2[48] = '{0, 12, 0, 18, 0, 30, 2, 14, 2, 16, 2, 28, 4, 8, 4, 22, 4, 26,
+                               6, 10, 6, 20, 6, 24, 8, 22, 8, 26, 10, 20, 10, 24, 12, 18,
+                               12, 30, 14, 16, 14, 28, 16, 28, 18, 30, 20, 24, 22, 26};
+    int controls_m4[6] = '{0, 4, 8, 28, 12, 24};
+    int controls_m2[6] = '{0, 2, 8, 14, 16, 30};
+    int registers = lmul_eighths(code) / 8;
+    int pairs[$];
+    int conflicts;
+    int traps;
+    int misses = 0;
+    string missed = "";
+
+    if (code == 2) begin
+      foreach (conflicting_m4[k]) pairs.push_back(conflicting_m4[k]);
+      conflicts = $size(conflicting_m4) / 2;
+      foreach (controls_m4[k]) pairs.push_back(controls_m4[k]);
+    end else begin
+      foreach (conflicting_m2[k]) pairs.push_back(conflicting_m2[k]);
+      conflicts = $size(conflicting_m2) / 2;
+      foreach (controls_m2[k]) pairs.push_back(controls_m2[k]);
+    end
+
+    // The table and the hash must agree before the figures mean anything
+    for (int p = 0; p < pairs.size(); p += 2)
+      if (fp_banks_meet(pairs[p], pairs[p+1], registers) != (p / 2 < conflicts))
+        env.fail($sformatf("v%0d/v%0d at LMUL %0d: conflict table and bank hash disagree",
+                           pairs[p], pairs[p+1], registers));
+
+    prologue();
+    fp_units_on();
+    quiet_world();
+    void'(fp_fill(sew, FP_TAME));
+    set_config(vlmax(sew, code), sew, code);
+    run_program();
+    traps = env.traps;
+
+    for (int p = 0; p < pairs.size(); p += 2) begin
+      for (int way = 0; way < 2; way++) begin
+        int source = way == 0 ? pairs[p] : pairs[p+1];
+        int accumulator = way == 0 ? pairs[p+1] : pairs[p];
+        real rate;
+        string role = p / 2 < conflicts ? "conflicting" : "control";
+        fp_pair_rate(sew, code, source, accumulator, rate);
+        $display("METRIC fma_pair_rate_fp%0d_m%0d_vs2_v%0d_vd_v%0d_pct %0.1f target 90 %s", sew,
+                 registers, source, accumulator, rate, role);
+        if (rate < 90.0) begin
+          misses++;
+          missed = {missed, $sformatf(" v%0d/v%0d %0.1f", source, accumulator, rate)};
+        end
+      end
+    end
+
+    finish();
+    if (env.traps != traps)
+      env.fail($sformatf("%0d instructions of the FMA kernel trapped", env.traps - traps));
+    if (misses > 0)
+      env.fail($sformatf("FP%0d vfmacc.vf kernel at LMUL %0d under 90 percent of peak FMA rate on %0d pairings (vs2/vd percent):%s",
+                         sew, registers, misses, missed));
+  endtask
+
   task automatic run_fp_test(string name, output bit found);
     found = 1'b1;
     case (name)
@@ -617,6 +733,10 @@
       "fp_rate32": test_fp_rate(32);
       "fp_rate64_free": test_fp_rate(64, 1'b1);
       "fp_rate32_free": test_fp_rate(32, 1'b1);
+      "fp_pairs64_m4": test_fp_pairs(64, 2);
+      "fp_pairs32_m4": test_fp_pairs(32, 2);
+      "fp_pairs64_m2": test_fp_pairs(64, 1);
+      "fp_pairs32_m2": test_fp_pairs(32, 1);
       default: found = 1'b0;
     endcase
   endtask
