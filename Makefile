@@ -126,6 +126,14 @@ syn-copy-%:
 	mkdir -p $(SYN_BUILD)/src/$*
 	cp -rp rtl $(SYN_BUILD)/src/$*/
 
+# Netlist tests of the make synth netlist of mvu_top, outside CI: one
+# top-level test in Verilator, and reset from unknown state in Icarus
+netlist-test:
+	BUILD=$(BUILD) bash syn/netlist.sh test
+
+netlist-reset:
+	BUILD=$(BUILD) bash syn/netlist.sh reset
+
 synth: syn-copy-mvu_top
 	$(call ORFS,mvu_top) synth
 	$(call ORFS,mvu_top) run RUN_SCRIPT=$(CURDIR)/syn/report.tcl \
@@ -157,5 +165,5 @@ pnr-table:
 	python3 syn/pnr_table.py $(SYN_BUILD) $(foreach unit,$(PNR_UNITS),$(unit)$(if \
 		$(PNR_SIZE_$(unit)),:$(subst $(space),$(comma),$(strip $(PNR_SIZE_$(unit))))))
 
-.PHONY: synth pnr pnr-table
+.PHONY: synth pnr netlist-test netlist-reset pnr-table
 .NOTPARALLEL: pnr

@@ -220,6 +220,9 @@ module tb_top
     return 1'b0;
   endfunction
 
+  // The gate-level netlist keeps no internal channel names, so the netlist
+  // build (MVU_NETLIST) leaves this probe out and runs no chaining test.
+`ifndef MVU_NETLIST
   always @(negedge clk) begin
     chain_clock++;
     if (chain_armed && rst_n) begin
@@ -241,6 +244,7 @@ module tb_top
       end
     end
   end
+`endif
 
   // idle_o promises that no AXI transaction is outstanding
   always @(negedge clk) begin
