@@ -684,7 +684,7 @@
                            pairs[p], pairs[p+1], registers));
 
     prologue();
-    fp_units_on();
+    fp_areas_reset();
     quiet_world();
     void'(fp_fill(sew, FP_TAME));
     set_config(vlmax(sew, code), sew, code);
