@@ -577,7 +577,8 @@ producer has not written.
 Two entries give one beat per cycle while the operands read in lockstep. The
 FMA's vs2 queue has four, so vs2 can run two groups ahead of the accumulator.
 One group of lead is not enough, because both groups of a register sit in one
-bank. The row has one position more than the deepest queue, because
+bank, and the copies described below need the same four entries at LMUL 2.
+The row has one position more than the deepest queue, because
 ``rq_ready`` is registered and a request must be taken in every cycle of a
 stream.
 
@@ -633,6 +634,26 @@ and the accumulator from groups 24 to 31, in the same bank at every step.
 The first beat is offered in cycle 4 instead of 2, and every later beat
 follows one cycle apart, also into the next instruction on the same pair.
 
+The FMA's vs2 walker can also take a group from its own queue instead of the
+banks. When one of the two oldest entries of its queue holds a plain read
+(ratio 0) of the group the walker wants, that word is taken into the
+operand's reuse register, which also serves ``read`` = 0, and lands in the
+walker's entry in the next cycle as a read would. No bank is read. A
+register-blocked kernel keeps one vs2 for several instructions, so at LMUL 2
+the same group comes back every four steps, which is exactly the reach of a
+four-entry queue once vs2 leads by two groups. From then on vs2 reads no
+bank at all and every accumulator has its bank to itself, whatever pairs the
+instructions form. At LMUL 1 the group comes back every two steps and below
+LMUL 1 at every step, so a smaller lead is enough. At LMUL 4 and 8 it comes
+back only after eight steps, and vs2 is read every time.
+
+The copy is made only for a position the sequencer has already approved, like
+any read. Each entry is marked stale by a bank write of its group from the
+cycle of its read on, and a stale entry is never copied. The cycle of the read
+counts, because a read and a write of one word in the same cycle return the
+old word. A position that the scoreboard let in after a write of its group
+therefore always reads the banks.
+
 .. list-table::
    :header-rows: 1
    :widths: 50 50
@@ -642,12 +663,16 @@ follows one cycle apart, also into the next instruction on the same pair.
    * - vs2 and accumulator of a listed pair at LMUL 2 or 4, in a stream
        that starts in lockstep
      - two cycles at the start, then one beat per cycle
+   * - any pair at LMUL 2 and below on the FMA, once vs2 is the previous
+       instruction's and has built its lead
+     - none, vs2 is copied from its queue
    * - a listed pair after another instruction whose accumulator ends in the
        bank where the next vs2 starts
      - two cycles at the boundary
    * - a pair not listed, after a lead built on a listed pair
      - none, the lead is given up while the accumulator keeps reading
-   * - two registers of one bank at LMUL 1 and below
+   * - two registers of one bank at LMUL 1 and below, when vs2 is not
+       copied
      - one beat every two cycles, because every step reads that bank twice
    * - a listed pair on any other requester (two entries per operand)
      - one cycle at every step, because no operand can lead by two groups
@@ -655,8 +680,13 @@ follows one cycle apart, also into the next instruction on the same pair.
 In the register-blocked ``vfmacc.vf`` kernel at LMUL 4, with six
 accumulators taking turns on two vs2 sources, a listed pair costs two cycles
 where it follows an instruction that needs no lead, and nothing else. At LMUL 2
-an instruction has only four steps, so the same two cycles weigh twice as
-much.
+an instruction has only four steps, so without the copy those two cycles
+would weigh twice as much. A lead that has to move between two and zero
+groups from one instruction to the next would cost two cycles in every
+round of the kernel, because a walker can only gain lead while the other
+operand loses a beat. With the copy the kernel pays the two cycles once,
+when vs2 first meets an accumulator in its bank, and again only where vs2
+changes.
 
 Scoreboard
 ==========

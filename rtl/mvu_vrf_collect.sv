@@ -15,8 +15,7 @@ module mvu_vrf_collect
   parameter logic [NumOpnds-1:0] READS = {NumOpnds{1'b1}},
   parameter logic [NumOpnds-1:0][1:0] MAX_RATIO = {NumOpnds{2'd3}},
   parameter logic [NumOpnds-1:0][2:0] DEPTH = {NumOpnds{3'd2}},
-  // Operands that copy a plain read of their group from the head entry of
-  // their own queue
+  // Operands that may copy their group from their own queue
   parameter logic [NumOpnds-1:0] COPY = {NumOpnds{1'b0}},
   parameter bit MASK = 1'b1,
   localparam int unsigned NumRead = 32'(READS[0]) + 32'(READS[1]) + 32'(READS[2]),
@@ -88,6 +87,8 @@ module mvu_vrf_collect
   // queue. A row without operands pushes any position.
   localparam int unsigned MaskDepth = shallowest(Positions);
   localparam int unsigned KeyW = PosW + 2;
+  // A copy takes one of the two oldest entries
+  localparam int unsigned CopySources = 2;
   localparam int unsigned GroupShift = $clog2(GROUP_W);
   localparam int unsigned NumMaskWords = VLEN / MASK_STEP_W;
   localparam int unsigned MaskWordShift = $clog2(MASK_STEP_W);
@@ -154,6 +155,11 @@ module mvu_vrf_collect
   logic      [   NumOpnds-1:0] fill;
   logic      [   NumOpnds-1:0] clear;
   logic      [       PosW-1:0] fill_pos       [ NumOpnds];
+  // Rows without copies leave the copy controls unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      [       PosW-1:0] pass_pos       [ NumOpnds];
+  logic      [CopySources-1:0] copy_from      [ NumOpnds];
+  /* verilator lint_on UNUSEDSIGNAL */
   // Rows without copies leave the copied data unused
   /* verilator lint_off UNUSEDSIGNAL */
   logic      [    GROUP_W-1:0] copy_data      [ NumOpnds];
@@ -208,6 +214,7 @@ module mvu_vrf_collect
       assign handled[opnd] = present[opnd] && room[opnd] &&
           (!wants_read[opnd] || copy_hit[opnd] || grant_i[opnd]);
       assign copy[opnd] = handled[opnd] && copy_hit[opnd];
+      assign pass_pos[opnd] = at - PosW'(pop);
       assign yield_o[opnd] = stall_q && at == Depth;
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -234,6 +241,7 @@ module mvu_vrf_collect
       assign handled[opnd] = 1'b0;
       assign copy_hit[opnd] = 1'b0;
       assign copy[opnd] = 1'b0;
+      assign pass_pos[opnd] = '0;
       assign yield_o[opnd] = 1'b0;
     end
   end
@@ -350,14 +358,14 @@ module mvu_vrf_collect
         if (!rst_ni) begin
           fill_q <= 1'b0;
         end else begin
-          fill_q <= handled[opnd] && !copy[opnd];
+          fill_q <= handled[opnd];
         end
       end
 
       // Taken every cycle and used only after a pass, which keeps the grant
       // off their inputs
       always_ff @(posedge clk_i) begin
-        fill_read_q <= wants_read[opnd];
+        fill_read_q <= wants_read[opnd] && !copy_hit[opnd];
         fill_zero_q <= !live[opnd] || !walk_sel[opnd].valid;
         fill_bank_q <= NUM_BANKS'(1) << walk_bank[opnd];
       end
@@ -369,19 +377,18 @@ module mvu_vrf_collect
         end
       end
 
-      // Copies from the head. A walker with a full queue may copy the head
-      // entry into its top entry as the head leaves, when the head holds a
-      // plain read of the same group. This is the case of a vs2 shared by
-      // consecutive instructions at LMUL 2 and below once vs2 leads by two
-      // groups, and such a vs2 then leaves the banks to the accumulator. An
-      // entry turns stale at any bank write of its group from the cycle of
-      // its read on, because the bank returns the old word when both meet,
-      // so a position that the scoreboard let in after that write reads the
+      // Copies. A walker takes its group from one of the two oldest entries
+      // of its own queue instead of the banks when that entry holds a plain
+      // read of it. The word passes through the reuse register and lands in
+      // the next cycle like a read. A vs2 shared by the instructions of a
+      // kernel comes back within the queue at LMUL 2 and below, so it stops
+      // reading the banks and leaves them to the accumulators. An entry
+      // turns stale at any bank write of its group from the cycle of its
+      // read on, because the bank returns the old word when both meet, so a
+      // position that the scoreboard let in after such a write reads the
       // banks again.
       if (COPY[opnd]) begin : g_copy
         localparam int unsigned Depth = 32'(DEPTH[opnd]);
-        localparam int unsigned Offset = (opnd > 0 ? 32'(READS[0]) : 0) +
-            (opnd > 1 ? 32'(READS[1]) : 0);
 
         logic [Depth-1:0] held_q;
         logic [Depth-1:0] held_d;
@@ -390,12 +397,12 @@ module mvu_vrf_collect
         logic [Depth-1:0] written;
         logic             walk_written;
         logic             fill_plain_q;
-        logic [ PosW-1:0] pass_pos;
-
-        assign pass_pos = ptr[opnd] - PosW'(pop);
+        logic             fill_copy_q;
+        logic [CopySources-1:0] source;
 
         always_ff @(posedge clk_i) begin
           fill_plain_q <= walk_sel[opnd].ratio == 2'd0;
+          fill_copy_q  <= copy_hit[opnd];
         end
 
         always_comb begin
@@ -412,10 +419,15 @@ module mvu_vrf_collect
           end
         end
 
-        assign copy_hit[opnd] = wants_read[opnd] && walk_sel[opnd].ratio == 2'd0 &&
-            32'(ptr[opnd]) == Depth && held_q[0] && !stale_q[0] &&
-            sel_of(pos_req_q[0], opnd).group == walk_sel[opnd].group;
-        assign copy_data[opnd] = opnd_data_o[Offset*GROUP_W+:GROUP_W];
+        always_comb begin
+          for (int pos = 0; pos < CopySources; pos++) begin
+            source[pos] = held_q[pos] && !stale_q[pos] &&
+                sel_of(pos_req_q[pos], opnd).group == walk_sel[opnd].group;
+          end
+        end
+
+        assign copy_hit[opnd] = wants_read[opnd] && walk_sel[opnd].ratio == 2'd0 && source != '0;
+        assign copy_from[opnd] = source;
 
         // Marks move down with a pop like the entries. The walker's entry
         // takes its pass and the entry filled now takes its fill.
@@ -432,10 +444,10 @@ module mvu_vrf_collect
           end
           for (int pos = 0; pos < Depth; pos++) begin
             if (fill_q && 32'(fill_pos[opnd]) == pos) begin
-              held_d[pos] = fill_read_q && !fill_zero_q && fill_plain_q;
+              held_d[pos] = (fill_read_q || fill_copy_q) && !fill_zero_q && fill_plain_q;
             end
-            if (handled[opnd] && 32'(pass_pos) == pos) begin
-              held_d[pos]  = copy[opnd];
+            if (handled[opnd] && 32'(pass_pos[opnd]) == pos) begin
+              held_d[pos]  = 1'b0;
               stale_d[pos] = walk_written;
             end
           end
@@ -451,11 +463,11 @@ module mvu_vrf_collect
           end
         end
 
+        `MVU_ASSERT_INIT(CopySpread, MAX_RATIO[opnd] != 2'd0 && Depth >= CopySources)
         `MVU_ASSERT(HeldBelowWalker, (held_q >> ptr[opnd]) == '0, clk_i, rst_ni)
-        `MVU_ASSERT(CopyWithPop, copy[opnd] |-> pop, clk_i, rst_ni)
       end else begin : g_no_copy
         assign copy_hit[opnd]  = 1'b0;
-        assign copy_data[opnd] = '0;
+        assign copy_from[opnd] = '0;
       end
 
       // The entry filled now was passed in the previous cycle
@@ -511,6 +523,7 @@ module mvu_vrf_collect
       assign clear[opnd] = 1'b0;
       assign fill_pos[opnd] = '0;
       assign fill_data[opnd] = '0;
+      assign copy_from[opnd] = '0;
     end
   end
 
@@ -573,6 +586,7 @@ module mvu_vrf_collect
     .READS     (READS),
     .DEPTH     (DEPTH),
     .COPY      (COPY),
+    .COPY_SOURCES(CopySources),
     .MASK      (MASK),
     .MASK_DEPTH(MaskDepth),
     .POS_W     (PosW)
@@ -583,7 +597,8 @@ module mvu_vrf_collect
     .clear_i    (clear),
     .fill_pos_i (fill_pos),
     .fill_data_i(fill_packed),
-    .copy_i     (copy),
+    .copy_from_i(copy_from),
+    .copy_data_o(copy_data),
     .mask_i     (push && MASK),
     .mask_pos_i (push_pos),
     .mask_data_i(push_mask),

@@ -15,6 +15,7 @@ module mvu_vrf_opq
   parameter bit MASK = 1'b1,
   parameter int unsigned MASK_DEPTH = 2,
   parameter int unsigned POS_W = 2,
+  parameter int unsigned COPY_SOURCES = 2,
   localparam int unsigned NumRead = 32'(READS[0]) + 32'(READS[1]) + 32'(READS[2]),
   // Operands travel packed, read operands only, because constant fields on a
   // module boundary cost a buffer per bit in hierarchical synthesis
@@ -30,8 +31,8 @@ module mvu_vrf_opq
   input logic [   NumOpnds-1:0] clear_i,
   input logic [      POS_W-1:0] fill_pos_i [NumOpnds],
   input logic [      DataW-1:0] fill_data_i,
-  // Copies of the head into the top entry as the head leaves
-  input logic [   NumOpnds-1:0] copy_i,
+  // Oldest entries selected for a copy
+  input logic [COPY_SOURCES-1:0] copy_from_i[NumOpnds],
   input logic                   mask_i,
   input logic [      POS_W-1:0] mask_pos_i,
   input logic [MASK_STEP_W-1:0] mask_data_i,
@@ -39,7 +40,9 @@ module mvu_vrf_opq
   input logic                   pop_i,
 
   output logic [      DataW-1:0] data_o,
-  output logic [MASK_STEP_W-1:0] mask_o
+  output logic [MASK_STEP_W-1:0] mask_o,
+  // The copied word, for the reuse register of a spread operand
+  output logic [    GROUP_W-1:0] copy_data_o[NumOpnds]
 );
 
   if (NumRead == 0) begin : g_no_data
@@ -53,29 +56,42 @@ module mvu_vrf_opq
           (opnd > 1 ? 32'(READS[1]) : 0);
 
       logic [GROUP_W-1:0] data_q[Depth];
+      logic [GROUP_W-1:0] copied;
       logic [  Depth-1:0] load;
-      logic [  Depth-1:0] take;
       logic [  Depth-1:0] zero;
       logic [  Depth-1:0] shift;
       logic [  Depth-1:0] hold;
+
+      // Every selected entry holds the same word, so the select need not be
+      // one-hot
+      if (COPY[opnd]) begin : g_copy
+        always_comb begin
+          copied = '0;
+          for (int pos = 0; pos < COPY_SOURCES; pos++) begin
+            copied |= copy_from_i[opnd][pos] ? data_q[pos] : '0;
+          end
+        end
+      end else begin : g_no_copy
+        assign copied = '0;
+      end
+
+      assign copy_data_o[opnd] = copied;
 
       // One-hot selects per position, so each bit takes a single AND-OR. The
       // top position has nothing above it to take on a pop.
       always_comb begin
         for (int pos = 0; pos < Depth; pos++) begin
           load[pos]  = fill_i[opnd] && 32'(fill_pos_i[opnd]) == pos;
-          take[pos]  = COPY[opnd] && copy_i[opnd] && pos + 1 == Depth;
           zero[pos]  = clear_i[opnd] && 32'(fill_pos_i[opnd]) == pos;
-          shift[pos] = !load[pos] && !take[pos] && !zero[pos] && pop_i && pos + 1 < Depth;
-          hold[pos]  = !load[pos] && !take[pos] && !zero[pos] && !shift[pos];
+          shift[pos] = !load[pos] && !zero[pos] && pop_i && pos + 1 < Depth;
+          hold[pos]  = !load[pos] && !zero[pos] && !shift[pos];
         end
       end
 
       always_ff @(posedge clk_i) begin
         for (int pos = 0; pos < Depth; pos++) begin
           data_q[pos] <= ({GROUP_W{load[pos]}} & fill_data_i[Offset*GROUP_W+:GROUP_W]) |
-              ({GROUP_W{take[pos]}} & data_q[0]) | ({GROUP_W{shift[pos]}} & data_q[(pos+1)%Depth]) |
-              ({GROUP_W{hold[pos]}} & data_q[pos]);
+              ({GROUP_W{shift[pos]}} & data_q[(pos+1)%Depth]) | ({GROUP_W{hold[pos]}} & data_q[pos]);
         end
       end
 
@@ -84,9 +100,8 @@ module mvu_vrf_opq
       `MVU_ASSERT(FillInQueue, fill_i[opnd] || clear_i[opnd] |-> 32'(fill_pos_i[opnd]) < Depth,
                   clk_i, rst_ni)
       `MVU_ASSERT(FillOrClear, !(fill_i[opnd] && clear_i[opnd]), clk_i, rst_ni)
-      `MVU_ASSERT(CopyWithPop, copy_i[opnd] |-> pop_i, clk_i, rst_ni)
-      `MVU_ASSERT(CopyApart, copy_i[opnd] && (fill_i[opnd] || clear_i[opnd]) |->
-                  32'(fill_pos_i[opnd]) + 1 != Depth, clk_i, rst_ni)
+    end else begin : g_absent
+      assign copy_data_o[opnd] = '0;
     end
   end
 

@@ -1663,6 +1663,45 @@ module tb_vrf;
       fail({"pairings under 90 percent of one beat per cycle (vs2/accumulator percent):", missed});
   endtask
 
+  // A held FMA beat keeps its vs2 group in the queue while a younger request
+  // for the same group arrives. In half of the rounds the group is written
+  // in between, after the older request has released it, and the younger
+  // one must see the new data instead of a copy of the held entry.
+  task automatic test_copy_stale(int rounds);
+    for (int n = 0; n < rounds; n++) begin
+      beat_rec older;
+      beat_rec younger;
+      int group_b;
+      int start;
+      bit rewrite;
+      // Clear of v0, whose groups the mask windows lock
+      group_b = 2 + rnd(NUM_GROUPS - 2);
+      rewrite = n % 2 == 0;
+      slot_seq[1] = ++age_counter;
+      slot_seq[2] = ++age_counter;
+      start = n_beats;
+      hold_ready[FmaRq] = 1;
+      older = fma_step(1, group_b, group_in_bank((tb_bank(group_b) + 1) % NUM_BANKS, -1));
+      older.req.b.last = 1'b1;
+      older.present_cycle = cyc + 2;
+      directed_q[FmaRq].push_back(older);
+      repeat (8 + rnd(4)) @(posedge clk);
+      if (read_lock[group_b] != 0) fail("older request kept its vs2 group locked");
+      if (rewrite) begin
+        direct_write(rnd(NUM_WP), random_write(group_b));
+        repeat (2) @(posedge clk);
+        while (write_lock[group_b]) @(posedge clk);
+      end
+      younger = fma_step(2, group_b, group_in_bank((tb_bank(group_b) + 2) % NUM_BANKS, -1));
+      younger.present_cycle = cyc + 1 + rnd(3);
+      directed_q[FmaRq].push_back(younger);
+      repeat (6 + rnd(4)) @(posedge clk);
+      hold_ready[FmaRq] = 0;
+      wait_idle(200);
+      if (n_beats - start != 2) fail("copy round lost beats");
+    end
+  endtask
+
   // The head waits for a read that an older requester keeps taking, while
   // the next requests of the same requester are accepted and their vs2
   // reads are made. Their accumulator reads share a bank with those vs2
@@ -1897,6 +1936,14 @@ module tb_vrf;
       "pairs_m2": begin
         p_ready = 100;
         test_pairs(2);
+      end
+      "pairs_m1": begin
+        p_ready = 100;
+        test_pairs(1);
+      end
+      "copy_stale": begin
+        p_ready = 100;
+        test_copy_stale(200);
       end
       "ahead": begin
         p_ready = 100;
