@@ -89,6 +89,7 @@ module mvu_vrf_collect
   localparam int unsigned KeyW = PosW + 2;
   // A copy takes one of the two oldest entries
   localparam int unsigned CopySources = 2;
+  localparam int unsigned CopyDataW = (COPY != '0) ? GROUP_W : 1;
   localparam int unsigned GroupShift = $clog2(GROUP_W);
   localparam int unsigned NumMaskWords = VLEN / MASK_STEP_W;
   localparam int unsigned MaskWordShift = $clog2(MASK_STEP_W);
@@ -162,7 +163,7 @@ module mvu_vrf_collect
   /* verilator lint_on UNUSEDSIGNAL */
   // Rows without copies leave the copied data unused
   /* verilator lint_off UNUSEDSIGNAL */
-  logic      [    GROUP_W-1:0] copy_data      [ NumOpnds];
+  logic      [CopyDataW-1:0]   copy_data;
   /* verilator lint_on UNUSEDSIGNAL */
   // Rows without operands leave the fill data unused
   /* verilator lint_off UNUSEDSIGNAL */
@@ -488,7 +489,7 @@ module mvu_vrf_collect
           part_q  <= walk_sel[opnd].part;
           sext_q  <= walk_sel[opnd].sext;
           if (copy[opnd]) begin
-            reuse_q <= copy_data[opnd];
+            reuse_q <= GROUP_W'(copy_data);
           end else if (fill_q && fill_read_q) begin
             reuse_q <= bank_raw;
           end

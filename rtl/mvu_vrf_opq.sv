@@ -16,6 +16,8 @@ module mvu_vrf_opq
   parameter int unsigned MASK_DEPTH = 2,
   parameter int unsigned POS_W = 2,
   parameter int unsigned COPY_SOURCES = 2,
+  // One operand at most copies, and rows without one carry a single bit
+  localparam int unsigned CopyDataW = (COPY != '0) ? GROUP_W : 1,
   localparam int unsigned NumRead = 32'(READS[0]) + 32'(READS[1]) + 32'(READS[2]),
   // Operands travel packed, read operands only, because constant fields on a
   // module boundary cost a buffer per bit in hierarchical synthesis
@@ -41,8 +43,8 @@ module mvu_vrf_opq
 
   output logic [      DataW-1:0] data_o,
   output logic [MASK_STEP_W-1:0] mask_o,
-  // The copied word, for the reuse register of a spread operand
-  output logic [    GROUP_W-1:0] copy_data_o[NumOpnds]
+  // The copied word, for the reuse register of the copying operand
+  output logic [  CopyDataW-1:0] copy_data_o
 );
 
   if (NumRead == 0) begin : g_no_data
@@ -56,7 +58,6 @@ module mvu_vrf_opq
           (opnd > 1 ? 32'(READS[1]) : 0);
 
       logic [GROUP_W-1:0] data_q[Depth];
-      logic [GROUP_W-1:0] copied;
       logic [  Depth-1:0] load;
       logic [  Depth-1:0] zero;
       logic [  Depth-1:0] shift;
@@ -66,16 +67,12 @@ module mvu_vrf_opq
       // one-hot
       if (COPY[opnd]) begin : g_copy
         always_comb begin
-          copied = '0;
+          copy_data_o = '0;
           for (int pos = 0; pos < COPY_SOURCES; pos++) begin
-            copied |= copy_from_i[opnd][pos] ? data_q[pos] : '0;
+            copy_data_o |= copy_from_i[opnd][pos] ? data_q[pos] : '0;
           end
         end
-      end else begin : g_no_copy
-        assign copied = '0;
       end
-
-      assign copy_data_o[opnd] = copied;
 
       // One-hot selects per position, so each bit takes a single AND-OR. The
       // top position has nothing above it to take on a pop.
@@ -100,9 +97,11 @@ module mvu_vrf_opq
       `MVU_ASSERT(FillInQueue, fill_i[opnd] || clear_i[opnd] |-> 32'(fill_pos_i[opnd]) < Depth,
                   clk_i, rst_ni)
       `MVU_ASSERT(FillOrClear, !(fill_i[opnd] && clear_i[opnd]), clk_i, rst_ni)
-    end else begin : g_absent
-      assign copy_data_o[opnd] = '0;
     end
+  end
+
+  if (COPY == '0) begin : g_no_copy
+    assign copy_data_o = '0;
   end
 
   if (MASK) begin : g_mask
@@ -126,5 +125,6 @@ module mvu_vrf_opq
   end
 
   `MVU_ASSERT_INIT(MaskDepthNonZero, MASK_DEPTH > 0)
+  `MVU_ASSERT_INIT(OneCopyingOperand, $countones(COPY) <= 1)
 
 endmodule
