@@ -228,7 +228,9 @@ assumptions rule out all traffic fails. A task that ends without a verdict,
 including one stopped by the 600-second limit, fails. Tasks at the shipped
 size of a block that is proved smaller by default take several minutes each,
 so they run only with ``make formal FORMAL_FULL=1`` and are listed as skipped
-otherwise.
+otherwise. On two cores of a machine loaded well past its core count,
+``make formal`` took 172 seconds for its 14 tasks and ``make formal
+FORMAL_FULL=1`` 430 seconds for 16.
 
 .. list-table::
    :header-rows: 1
