@@ -24,12 +24,13 @@ EOF
 
 build_bench() {
   local bench=$1 out=$2 opt_mk=$3
-  local name=${bench##*/}
+  local name=${bench##*/} start=$SECONDS
   verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique --output-groups 0 \
     -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2 -f $opt_mk" \
     -f "dv/$bench/$name.f" --top-module "tb_$name" -Mdir "$out/$name" \
-    -o "tb_$name" > "$out/$name.build.log" 2>&1
+    -o "tb_$name" > "$out/$name.build.log" 2>&1 || return
+  echo "build time $bench: $((SECONDS - start)) s"
 }
 export -f build_bench
 
@@ -43,19 +44,24 @@ run_one() {
   if [ ! -x "$build/$name/tb_$name" ]; then
     echo "FAIL $bench $test $seed (not built)"; return
   fi
+  local start=$SECONDS
   timeout "$limit" "$build/$name/tb_$name" +test="$test" +seed="$seed" \
     +verilator+seed+"$seed" +verilator+rand+reset+2 "$@" > "$log" 2>&1
-  local rc=$?
+  local rc=$? seconds=$((SECONDS - start))
   if [ $rc -eq 0 ] && grep -q '^TEST PASSED' "$log" && ! grep -q -E '%Error|TEST FAILED' "$log"; then
-    echo "PASS $bench $test $seed"
+    echo "PASS $bench $test $seed ($seconds s)"
   else
-    echo "FAIL $bench $test $seed (rc $rc, log $log)"
+    echo "FAIL $bench $test $seed (rc $rc, $seconds s, log $log)"
   fi
 }
 export -f run_one
 
 results=$(printf '%s\n' "${lines[@]}" | xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$@"' "$build" "$limit")
 printf '%s\n' "$results" | sort
+
+# Summed run time per bench, from the seconds on each result line
+printf '%s\n' "$results" | sed -n 's/^[A-Z]* \([^ ]*\) .*[(, ]\([0-9][0-9]*\) s[,)].*/\1 \2/p' |
+  awk '{ total[$1] += $2; count[$1]++ } END { for (b in total) printf "run time %s: %d s over %d lines\n", b, total[b], count[b] }' | sort
 
 passed=0; failed=0; expected=0; unexpected_pass=0
 while read -r verdict bench test seed _; do

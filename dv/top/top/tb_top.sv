@@ -292,13 +292,19 @@ module tb_top
     end
   end
 
+  // Test tasks and functions stay out of line, so each is compiled once
+  // instead of into every caller. Verilator flags their use of testbench
+  // state as IMPURE, which only matters for state read by continuous logic.
+  /* verilator lint_off IMPURE */
   task automatic wait_cycles(int count);
+    /*verilator no_inline_task*/
     repeat (count) @(posedge clk);
   endtask
 
   // The time limit of run_program is checked at the clock, so that the stall
   // report is not inlined into every test that runs a program
   task automatic run_program(int limit = 2_000_000);
+    /*verilator no_inline_task*/
     program_deadline = env.cycle + longint'(limit);
     do @(posedge clk); while (!env.done);
     program_deadline = -1;
@@ -326,6 +332,7 @@ module tb_top
   `include "tb_top_fp_tests.svh"
   `include "tb_top_perm_tests.svh"
   `include "tb_top_mem_tests.svh"
+  /* verilator lint_on IMPURE */
 
   // Debugging aid only: +dut_assert_off silences the design's own assertions
   // so a run can go on past a known fault to show the next one

@@ -8,6 +8,7 @@
   function automatic prog_item_t mem_item(bit store, mop_e mop, int eew, int nf, int vd,
                                           bit [63:0] base, bit [63:0] stride = '0,
                                           int vs2 = 0, bit vm = 1'b1, bit ff = 1'b0);
+    /*verilator no_inline_task*/
     bit [4:0] field;
     string    name;
     string    seg = nf > 1 ? $sformatf("seg%0d", nf) : "";
@@ -40,17 +41,20 @@
 
   function automatic prog_item_t strided(bit store, int eew, int nf, int vd, bit [63:0] base,
                                          bit [63:0] stride, bit vm = 1'b1);
+    /*verilator no_inline_task*/
     return mem_item(store, MOP_STRIDED, eew, nf, vd, base, stride, 0, vm);
   endfunction
 
   function automatic prog_item_t indexed(bit store, bit ordered, int index_eew, int nf, int vd,
                                          bit [63:0] base, int vs2, bit vm = 1'b1);
+    /*verilator no_inline_task*/
     return mem_item(store, ordered ? MOP_INDEX_O : MOP_INDEX_U, index_eew, nf, vd, base, '0,
                     vs2, vm);
   endfunction
 
   function automatic prog_item_t segment(bit store, int eew, int nf, int vd, bit [63:0] base,
                                          bit vm = 1'b1, bit ff = 1'b0);
+    /*verilator no_inline_task*/
     return mem_item(store, MOP_UNIT, eew, nf, vd, base, '0, 0, vm, ff);
   endfunction
 
@@ -65,6 +69,7 @@
   int index_used;
 
   function automatic void map_index_pages();
+    /*verilator no_inline_task*/
     for (int p = 0; p < INDEX_PAGES; p++)
       env.map(VA_INDEX + 64'(p * 4096), PA_INDEX + 48'(p * 4096));
     index_used = 0;
@@ -72,6 +77,7 @@
 
   // The table is written at once and the returned load reads it back
   function automatic prog_item_t index_load(int vs2, int index_eew, bit [63:0] values[$]);
+    /*verilator no_inline_task*/
     int bytes = index_eew / 8;
     bit [63:0] table_va;
     if (index_used + values.size() * bytes > INDEX_PAGES * 4096) index_used = 0;
@@ -84,6 +90,7 @@
   endfunction
 
   function automatic void load_index(int vs2, int index_eew, bit [63:0] values[$]);
+    /*verilator no_inline_task*/
     env.add(index_load(vs2, index_eew, values));
   endfunction
 
@@ -91,6 +98,7 @@
   // window allows, repeating after that
   function automatic void index_values(output bit [63:0] values[$], input int count,
                                        int window, int step, bit distinct);
+    /*verilator no_inline_task*/
     int slots = window / step;
     int pool[$];
     values.delete();
@@ -109,20 +117,24 @@
   endfunction
 
   function automatic int elem_limit(int window, int step);
+    /*verilator no_inline_task*/
     return window / step;
   endfunction
 
   // Register dump and compare, with vstart 0
   function automatic void add_check();
+    /*verilator no_inline_task*/
     for (int r = 0; r < 32; r += 8) env.add(vs_whole(8, r, VA_DUMP + 64'(r * 64)));
     env.add(ctl_item(IT_CHECK));
   endfunction
 
   function automatic int data_regs(int emul_eighths);
+    /*verilator no_inline_task*/
     return emul_eighths < 8 ? 1 : emul_eighths / 8;
   endfunction
 
   function automatic bit [63:0] data_base(int first_page, int last_page, int align);
+    /*verilator no_inline_task*/
     bit [63:0] offset = 64'(env.rng.range(first_page, last_page) * 4096 +
                             env.rng.range(0, 4095));
     return VA_DATA + (offset & ~64'(align - 1));
@@ -151,6 +163,7 @@
   bit [42:0] order_beat;
 
   function automatic void axi_watch_start(bit check_order);
+    /*verilator no_inline_task*/
     axi_watch = 1'b1;
     order_watch = check_order;
     max_reads_open = 0;
@@ -237,6 +250,7 @@
   // The model predicts these accesses whatever the build, so the tests fail
   // until decode takes them
   function automatic void mem_prologue();
+    /*verilator no_inline_task*/
     env.model.mem_modes_built = 1'b1;
     prologue();
   endfunction
@@ -247,6 +261,7 @@
   // A vtype at which EEW eew gives EMUL emul_eighths within 1/8 to 8
   function automatic bit pick_vtype(int eew, output int sew, output int code,
                                     output int emul_eighths);
+    /*verilator no_inline_task*/
     repeat (50) begin
       sew = EEWS[env.rng.range(0, 3)];
       code = CODES[env.rng.range(0, 6)];
@@ -259,6 +274,7 @@
   // vlse and vsse: zero, element-sized, negative, page-sized, odd and
   // misaligned strides at every EEW
   task automatic test_mem_strided();
+    /*verilator no_inline_task*/
     mem_prologue();
     random_map(1'b1);
     foreach (EEWS[e]) begin
@@ -309,6 +325,7 @@
 
   // Every index EEW at every SEW, ordered and unordered, masked
   task automatic test_mem_indexed();
+    /*verilator no_inline_task*/
     mem_prologue();
     random_map(1'b1);
     map_index_pages();
@@ -377,6 +394,7 @@
 
   // One segment access of every form at nf fields, data EEW eew
   function automatic void segment_set(int nf, int eew);
+    /*verilator no_inline_task*/
     int sew;
     int code;
     int emul;
@@ -417,6 +435,7 @@
 
   // Indexed segments, data at SEW, index group clear of the fields
   function automatic void segment_indexed_set(int nf);
+    /*verilator no_inline_task*/
     int sew;
     int code;
     int index_eew;
@@ -455,6 +474,7 @@
   endfunction
 
   task automatic test_mem_segment();
+    /*verilator no_inline_task*/
     mem_prologue();
     random_map(1'b1);
     map_index_pages();
@@ -472,6 +492,7 @@
   // VA_HOLE page 1 is missing, pages 3 and 5 answer with an access fault
   // and the even pages are mapped
   function automatic void fault_map();
+    /*verilator no_inline_task*/
     env.map(VA_HOLE, PA_DATA + 48'h8000);
     env.unmap(VA_HOLE + 64'h1000);
     env.map(VA_HOLE + 64'h2000, PA_DATA + 48'ha000);
@@ -484,6 +505,7 @@
   // Every kind faulting at a chosen element and field; the handler skips
   // and clears vstart, then the registers and memory are compared
   function automatic void fault_cases(bit [63:0] page);
+    /*verilator no_inline_task*/
     bit [63:0] values[$];
 
     // vlse32: stride 1 KiB, element 5 is the first on the page
@@ -536,6 +558,7 @@
   endfunction
 
   task automatic test_mem_fault();
+    /*verilator no_inline_task*/
     bit [63:0] page = VA_HOLE + 64'h1000;
     mem_prologue();
     fault_map();
@@ -583,6 +606,7 @@
   // 8-field segments resumed from a vstart inside a register, directly and
   // after a fault whose handler maps the page
   task automatic test_mem_resume();
+    /*verilator no_inline_task*/
     bit [63:0] page = VA_HOLE + 64'h1000;
     bit [63:0] values[$];
     mem_prologue();
@@ -638,6 +662,7 @@
   // Fault-only-first segment loads: a fault at element 0 traps, one at
   // element 5 trims vl, whichever field faults
   task automatic test_mem_ff();
+    /*verilator no_inline_task*/
     bit [63:0] page = VA_HOLE + 64'h1000;
     mem_prologue();
     fault_map();
@@ -694,6 +719,7 @@
   // previous one has returned its data, and the reads follow element order.
   // The unordered form must keep more than one read in flight.
   task automatic check_ordered(int index_eew, int nf, int sew, int code, bit ordered);
+    /*verilator no_inline_task*/
     bit [63:0] values[$];
     bit [63:0] base = VA_DATA + 64'h8000;
     int vl = vlmax(sew, code);
@@ -727,6 +753,7 @@
   endtask
 
   task automatic test_mem_ordered();
+    /*verilator no_inline_task*/
     mem_prologue();
     map_index_pages();
     env.mem_lat_min = 20;
@@ -754,6 +781,7 @@
   // vl 0, and vstart at or above vl, under mask undisturbed: no trap, no
   // request, no write, vstart cleared
   task automatic quiet_case(prog_item_t item, int vstart);
+    /*verilator no_inline_task*/
     int index;
     run_program();
     if (vstart != 0) env.add(csrw(CSR_VSTART, 64'(vstart)));
@@ -769,6 +797,7 @@
   endtask
 
   task automatic test_mem_vl0();
+    /*verilator no_inline_task*/
     bit [63:0] hole = VA_HOLE + 64'h1000 + 64'h40;
     mem_prologue();
     fault_map();
@@ -801,6 +830,7 @@
   // R3 and S5: a store to the bytes of an older strided or indexed load
   // whose reads wait behind a slow translation or full read ids
   task automatic test_mem_r3();
+    /*verilator no_inline_task*/
     bit [63:0] values[$];
     mem_prologue();
     map_index_pages();
@@ -839,6 +869,7 @@
   // R4: the index group is rewritten right behind indexed accesses that
   // still have to move their data
   task automatic test_mem_r4();
+    /*verilator no_inline_task*/
     bit [63:0] values[$];
     mem_prologue();
     map_index_pages();
@@ -868,6 +899,7 @@
   // S4: segment loads write their field groups out of order, and
   // consumers of each field follow right behind
   task automatic test_mem_s4();
+    /*verilator no_inline_task*/
     mem_prologue();
     env.mem_lat_min = 20;
     env.mem_lat_max = 200;
@@ -895,6 +927,7 @@
   // Random mix of every kind with faults, kills and resets
 
   function automatic void random_new_mem();
+    /*verilator no_inline_task*/
     int     eew = EEWS[env.rng.range(0, 3)];
     int     nf = env.rng.chance(50) ? 1 : env.rng.range(2, 8);
     bit     vm = !env.rng.chance(25);
@@ -958,6 +991,7 @@
   endfunction
 
   task automatic random_mem_stream(int count);
+    /*verilator no_inline_task*/
     make_hot_bases(1'b1);
     set_config(env.rng.range(1, 64), 64, 3);
     for (int k = 0; k < count; k++) begin
@@ -971,6 +1005,7 @@
   endtask
 
   task automatic test_random_mem();
+    /*verilator no_inline_task*/
     bit more;
     mem_prologue();
     random_map(1'b1);
@@ -1011,10 +1046,12 @@
   localparam bit [63:0] WIDE_STRIDE = 64'h1008;
 
   function automatic bit [63:0] wide_page(int page);
+    /*verilator no_inline_task*/
     return VA_WIDE + 64'(page * 4096);
   endfunction
 
   function automatic void map_wide_pages();
+    /*verilator no_inline_task*/
     for (int p = 0; p < WIDE_PAGES; p++) begin
       env.map(wide_page(p), PA_WIDE + 48'(p * 4096));
       env.fill_random(PA_WIDE + 48'(p * 4096 + 256), 512);
@@ -1022,6 +1059,7 @@
   endfunction
 
   function automatic void slow_wide_page(int page, int extra);
+    /*verilator no_inline_task*/
     bit [63:0] va = wide_page(page);
     env.tlb_slow_extra[va[63:12]] = extra;
   endfunction
@@ -1029,6 +1067,7 @@
   // Offsets from VA_WIDE onto pages first to first + count - 1 in random
   // order, element k at byte 0x100 + 8k of its page
   function automatic void page_offsets(output bit [63:0] values[$], input int first, int count);
+    /*verilator no_inline_task*/
     int pages[$];
     values.delete();
     for (int p = 0; p < count; p++) pages.push_back(first + p);
@@ -1058,6 +1097,7 @@
   int             tlb_open;
 
   function automatic void probe(int index, bit [63:0] first_va, bit [63:0] last_va);
+    /*verilator no_inline_task*/
     probe_index = index;
     probe_vpn_first = first_va[63:12];
     probe_vpn_last = last_va[63:12];
@@ -1111,6 +1151,7 @@
   task automatic kill_sweep(string name, prog_item_t setup[$], prog_item_t item,
                             bit [63:0] first_va, bit [63:0] last_va, int last_delay, int step,
                             bit fault_expected);
+    /*verilator no_inline_task*/
     int runs = 0;
     int in_prepass = 0;
     int committed = 0;
@@ -1143,6 +1184,7 @@
   // S2 and R6 with strides and indices: a kill during the long pre-pass of
   // accesses over 16 pages each, some slow to translate
   task automatic test_mem_kill();
+    /*verilator no_inline_task*/
     bit [63:0]  values[$];
     prog_item_t setup[$];
     mem_prologue();
@@ -1188,6 +1230,7 @@
   // A moved access answers with its trap before kill done, a flushed one
   // is issued again and traps then.
   task automatic test_mem_kill_fault();
+    /*verilator no_inline_task*/
     bit [63:0]  values[$];
     prog_item_t setup[$];
     mem_prologue();
@@ -1249,12 +1292,14 @@
   int reset_bus_open;
 
   function automatic bit reset_due(reset_point_t point);
+    /*verilator no_inline_task*/
     if (probe_issue_at < 0) return 1'b0;
     if (point.port == AT_TLB) return probe_tlb_requests >= point.count;
     return probe_bus_requests >= point.count;
   endfunction
 
   task automatic reset_at(reset_point_t point);
+    /*verilator no_inline_task*/
     reset_fired = 1'b0;
     while (reset_armed && !reset_due(point)) @(posedge clk);
     if (!reset_armed) return;
@@ -1272,6 +1317,7 @@
   // transactions are.
   task automatic reset_sweep(string name, prog_item_t setup[$], prog_item_t item,
                              reset_point_t points[$]);
+    /*verilator no_inline_task*/
     int fired = 0;
     int in_prepass = 0;
     int on_bus = 0;
@@ -1307,6 +1353,7 @@
   endtask
 
   task automatic test_mem_reset();
+    /*verilator no_inline_task*/
     bit [63:0]  values[$];
     prog_item_t setup[$];
     reset_point_t points[$] = '{'{AT_TLB, 1}, '{AT_TLB, 2}, '{AT_TLB, 5}, '{AT_BUS, 1},
@@ -1352,6 +1399,7 @@
   // load that crosses onto the aliased page, and an ordered indexed store
   // that alternates between the two names
   task automatic test_mem_alias();
+    /*verilator no_inline_task*/
     mem_prologue();
     map_index_pages();
     env.map(VA_ALIAS, PA_DATA + 48'(2 * 4096));
@@ -1400,6 +1448,7 @@
   // them and ids are free, measured from the first to the last request
 
   task automatic rate_case(prog_item_t item, bit store, string name, inout bit missed);
+    /*verilator no_inline_task*/
     real rate;
     run_program();
     axi_watch_start(1'b0);
@@ -1418,6 +1467,7 @@
   endtask
 
   task automatic test_mem_rate();
+    /*verilator no_inline_task*/
     bit [63:0] values[$];
     bit        missed = 1'b0;
     mem_prologue();
@@ -1441,6 +1491,7 @@
   // ------------------------------------------------------------------
 
   task automatic run_mem_test(string name, output bit found);
+    /*verilator no_inline_task*/
     found = 1'b1;
     case (name)
       "mem_strided": test_mem_strided();

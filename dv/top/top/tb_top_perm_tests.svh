@@ -84,12 +84,14 @@
   // Instruction builders
 
   function automatic perm_op_t perm_find(string name);
+    /*verilator no_inline_task*/
     foreach (perm_ops[k]) if (perm_ops[k].name == name) return perm_ops[k];
     env.fail($sformatf("no permutation operation %s", name));
     return perm_ops[0];
   endfunction
 
   function automatic bit perm_is_fp(perm_op_t op);
+    /*verilator no_inline_task*/
     return op.funct3 inside {F3_FVV, F3_FVF};
   endfunction
 
@@ -98,6 +100,7 @@
   function automatic prog_item_t perm_item(perm_op_t op, int vd, int vs2, int vs1,
                                            bit [63:0] scalar = '0, bit vm = 1'b1,
                                            bit [2:0] frm = 3'd0);
+    /*verilator no_inline_task*/
     bit [4:0] field1;
     bit [63:0] rs1 = '0;
     string operands;
@@ -138,6 +141,7 @@
   function automatic prog_item_t perm_named(string name, int vd, int vs2, int vs1,
                                             bit [63:0] scalar = '0, bit vm = 1'b1,
                                             bit [2:0] frm = 3'd0);
+    /*verilator no_inline_task*/
     return perm_item(perm_find(name), vd, vs2, vs1, scalar, vm, frm);
   endfunction
 
@@ -147,11 +151,13 @@
   // Register dump and full compare. +perm_check_each puts one behind every
   // permutation instruction, which names the first one that goes wrong.
   function automatic void perm_check();
+    /*verilator no_inline_task*/
     for (int r = 0; r < 32; r += 8) env.add(vs_whole(8, r, VA_DUMP + 64'(r * 64)));
     env.add(ctl_item(IT_CHECK));
   endfunction
 
   function automatic void perm_add(prog_item_t item);
+    /*verilator no_inline_task*/
     env.add(item);
     if ($test$plusargs("perm_check_each")) perm_check();
   endfunction
@@ -160,12 +166,14 @@
   // the block answers illegal. +perm_as_designed leaves the model as the
   // package declares, which checks the tests against the illegal answers.
   function automatic void perm_on();
+    /*verilator no_inline_task*/
     fp_units_on();
     if (!$test$plusargs("perm_as_designed")) env.model.built[int'(UNIT_PERM)] = 1'b1;
   endfunction
 
   // One register from a list of SEW-wide values, the rest of it random
   function automatic void perm_load(int vector_reg, int sew, bit [63:0] values[$]);
+    /*verilator no_inline_task*/
     bit [63:0] base = fp_alloc(VLENB);
     for (int e = 0; e < VLENB * 8 / sew; e++) begin
       bit [63:0] value = e < values.size() ? values[e] : env.rng.next64();
@@ -177,6 +185,7 @@
 
   // A mask register with the given bits set and every other bit clear
   function automatic void perm_mask_load(int vector_reg, int bits[$]);
+    /*verilator no_inline_task*/
     bit [63:0] words[$];
     for (int w = 0; w < VLEN / 64; w++) words.push_back(64'd0);
     foreach (bits[k]) words[bits[k] / 64][bits[k] % 64] = 1'b1;
@@ -184,23 +193,27 @@
   endfunction
 
   function automatic bit [63:0] fp_qnan(int sew, bit sign = 1'b0);
+    /*verilator no_inline_task*/
     int m = mvu_ref_fp_pkg::mant_bits(sew);
     bit [63:0] payload = (env.rng.next64() & ~(~64'd0 << (m - 1))) | (64'd1 << (m - 1));
     return fp_bits(sign, (1 << mvu_ref_fp_pkg::exp_bits(sew)) - 1, payload, sew);
   endfunction
 
   function automatic bit [63:0] fp_snan(int sew, bit sign = 1'b0);
+    /*verilator no_inline_task*/
     int m = mvu_ref_fp_pkg::mant_bits(sew);
     bit [63:0] payload = (env.rng.next64() & ~(~64'd0 << (m - 1))) | 64'd1;
     return fp_bits(sign, (1 << mvu_ref_fp_pkg::exp_bits(sew)) - 1, payload, sew);
   endfunction
 
   function automatic bit [63:0] perm_boxed(bit [63:0] value, int sew);
+    /*verilator no_inline_task*/
     return sew == 64 ? value : (value | (~64'd0 << sew));
   endfunction
 
   // A configuration for the current test loop, or 0 when SEW and LMUL do not fit
   function automatic bit perm_config(int sew, int code, int avl, bit ta = 1'b0, bit ma = 1'b0);
+    /*verilator no_inline_task*/
     if (!legal_config(sew, code)) return 1'b0;
     set_config(avl, sew, code, ta, ma);
     return 1'b1;
@@ -208,6 +221,7 @@
 
   // vl choices: VLMAX, one, an odd value below it and one past it
   function automatic int perm_avl(int sew, int code, int which);
+    /*verilator no_inline_task*/
     int limit = vlmax(sew, code);
     case (which)
       0: return limit;
@@ -219,6 +233,7 @@
 
   // Group size in registers at the current LMUL, at least 1
   function automatic int perm_group();
+    /*verilator no_inline_task*/
     int size = lmul_eighths(gen_lmul) / 8;
     return size < 1 ? 1 : size;
   endfunction
@@ -227,6 +242,7 @@
   // Random permutation instructions
 
   function automatic bit [63:0] perm_offset();
+    /*verilator no_inline_task*/
     int limit = vlmax(gen_sew, gen_lmul);
     case (env.rng.range(0, 7))
       0: return 64'd0;
@@ -240,6 +256,7 @@
   endfunction
 
   function automatic prog_item_t random_perm_op();
+    /*verilator no_inline_task*/
     perm_op_t op;
     int group = perm_group();
     bit vm = !env.rng.chance(35);
@@ -321,6 +338,7 @@
   // Index registers: every element reduced below twice VLMAX, so about half
   // the indices select an element
   function automatic void perm_tame_indices(int vector_reg);
+    /*verilator no_inline_task*/
     int limit = vlmax(gen_sew, gen_lmul);
     int bits = $clog2(2 * limit);
     if (gen_sew < 64 && bits >= gen_sew) return;
@@ -331,6 +349,7 @@
   // Smoke tests, one per engine
 
   task automatic test_perm_red_smoke();
+    /*verilator no_inline_task*/
     prologue();
     perm_on();
     set_config(16, 32, 0);
@@ -350,6 +369,7 @@
   endtask
 
   task automatic test_perm_move_smoke();
+    /*verilator no_inline_task*/
     prologue();
     perm_on();
     set_config(8, 64, 0);
@@ -365,6 +385,7 @@
   endtask
 
   task automatic test_perm_mask_smoke();
+    /*verilator no_inline_task*/
     prologue();
     perm_on();
     set_config(vlmax(8, 0), 8, 0);
@@ -389,6 +410,7 @@
   // Integer and widening integer reductions at every SEW and LMUL, vl at
   // VLMAX, 1, odd and past VLMAX, masked and not, vd on a source now and then
   task automatic test_perm_red();
+    /*verilator no_inline_task*/
     int sews[4] = '{8, 16, 32, 64};
     int codes[7] = '{5, 6, 7, 0, 1, 2, 3};
     prologue();
@@ -418,6 +440,7 @@
   // FP reductions on random data of every kind, every SEW, LMUL and
   // rounding mode; the unordered sums follow the reduction tree
   task automatic test_perm_fred();
+    /*verilator no_inline_task*/
     int sews[3] = '{16, 32, 64};
     int codes[5] = '{6, 0, 1, 2, 3};
     fp_mix_e mixes[2] = '{FP_TAME, FP_MIX};
@@ -449,6 +472,7 @@
   // signed zeros, at every FP SEW in every rounding mode. The unordered
   // sums and min and max take the same operands.
   task automatic test_perm_fred_nan();
+    /*verilator no_inline_task*/
     int sews[3] = '{16, 32, 64};
     string names[6] = '{"vfredosum.vs", "vfredusum.vs", "vfredmin.vs", "vfredmax.vs",
                         "vfwredosum.vs", "vfwredusum.vs"};
@@ -523,6 +547,7 @@
   // active element, then with vl 0. vs1[0] is a signaling NaN, a quiet NaN
   // with a payload, -0 or an ordinary value.
   task automatic test_perm_fred_empty();
+    /*verilator no_inline_task*/
     int sews[3] = '{16, 32, 64};
     int none[$];
     prologue();
@@ -581,6 +606,7 @@
   // Slides of every kind at every SEW and several LMULs, offsets 0, 1, near
   // and past VLMAX and above 2^63, masked and not
   task automatic test_perm_slide();
+    /*verilator no_inline_task*/
     int sews[4] = '{8, 16, 32, 64};
     int codes[5] = '{6, 0, 1, 2, 3};
     prologue();
@@ -613,6 +639,7 @@
 
   // vrgather in all forms, vrgatherei16 and vcompress
   task automatic test_perm_gather();
+    /*verilator no_inline_task*/
     int sews[4] = '{8, 16, 32, 64};
     int codes[5] = '{6, 0, 1, 2, 3};
     prologue();
@@ -662,6 +689,7 @@
   // vcompress with every element selected at e8, m8, vl 512, so the packed
   // result ends exactly on the last group of vd
   task automatic test_perm_compress_full();
+    /*verilator no_inline_task*/
     prologue();
     perm_on();
     set_config(512, 8, 3);
@@ -673,6 +701,7 @@
 
   // Mask logic, vcpop, vfirst, the set-first group, viota and vid
   task automatic test_perm_mask();
+    /*verilator no_inline_task*/
     int configs[6][2] = '{'{8, 3}, '{8, 0}, '{16, 7}, '{32, 2}, '{64, 3}, '{16, 6}};
     prologue();
     perm_on();
@@ -716,6 +745,7 @@
   // vmv.x.s, vmv.s.x, vfmv.f.s and vfmv.s.f at every SEW and vl 0, with
   // boxed and unboxed FP scalars
   task automatic test_perm_scalar();
+    /*verilator no_inline_task*/
     int sews[4] = '{8, 16, 32, 64};
     int codes[3] = '{5, 0, 3};
     prologue();
@@ -747,6 +777,7 @@
   // writes nothing and returns the scalars, and any vstart not zero makes
   // the instruction illegal, also at or above vl
   task automatic test_perm_vl0();
+    /*verilator no_inline_task*/
     prologue();
     perm_on();
     for (int pass = 0; pass < 3; pass++) begin
@@ -789,6 +820,7 @@
   // divide, load or add is still writing, and a younger writer of their
   // sources behind them
   task automatic test_perm_chain();
+    /*verilator no_inline_task*/
     prologue();
     perm_on();
     void'(fp_fill(64, FP_TAME));
@@ -845,6 +877,7 @@
   // Random mix
 
   task automatic test_random_perm();
+    /*verilator no_inline_task*/
     bit more;
     prologue();
     perm_on();
@@ -874,6 +907,7 @@
   // first read of the group the producer wrote first must come within 3
   // cycles of that write, measured inside the block as chain_latency does.
   task automatic test_perm_chain_latency();
+    /*verilator no_inline_task*/
     longint direct[4] = '{-1, -1, -1, -1};
     string  pairs[4] = '{"vadd to vredsum at LMUL 8", "vfadd to vfredosum at LMUL 8",
                          "vfadd to vfredusum at LMUL 8", "vadd to vslideup at LMUL 8"};
@@ -918,6 +952,7 @@
   endtask
 
   task automatic run_perm_test(string name, output bit found);
+    /*verilator no_inline_task*/
     found = 1'b1;
     case (name)
       "perm_red_smoke": test_perm_red_smoke();

@@ -2,6 +2,7 @@
 
   // objcopy -O verilog image: "@address" lines, then bytes in hex
   task automatic load_image(string path);
+    /*verilator no_inline_task*/
     int        fd = $fopen(path, "r");
     string     token;
     bit [47:0] address = '0;
@@ -22,6 +23,7 @@
   endtask
 
   task automatic load_replay(string path);
+    /*verilator no_inline_task*/
     int         fd = $fopen(path, "r");
     string      line;
     int         index = -1;
@@ -91,6 +93,7 @@
   // Programs run at 0x8000_0000 with the TLB mapping addresses one to one.
   // Registers start at zero as in Spike.
   task automatic test_spike();
+    /*verilator no_inline_task*/
     string replay;
     string image;
     int    mismatches = 0;

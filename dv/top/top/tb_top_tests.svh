@@ -8,6 +8,7 @@
 
   // LMUL in eighths of a register
   function automatic int lmul_eighths(int code);
+    /*verilator no_inline_task*/
     case (code)
       5: return 1;
       6: return 2;
@@ -20,14 +21,17 @@
   endfunction
 
   function automatic int vlmax(int sew, int code);
+    /*verilator no_inline_task*/
     return VLEN * lmul_eighths(code) / 8 / sew;
   endfunction
 
   function automatic bit legal_config(int sew, int code);
+    /*verilator no_inline_task*/
     return code != 4 && sew <= 8 * lmul_eighths(code);
   endfunction
 
   function automatic void set_config(int avl, int sew, int code, bit ta = 1'b0, bit ma = 1'b0);
+    /*verilator no_inline_task*/
     gen_sew = sew;
     gen_lmul = code;
     env.add(vset(avl, sew, code, ta, ma));
@@ -36,6 +40,7 @@
   // A register aligned to the current group size, from a small pool so
   // that registers are reused densely
   function automatic int pick_reg(int eighths_factor = 8);
+    /*verilator no_inline_task*/
     int group = lmul_eighths(gen_lmul) * eighths_factor / 64;
     int pool[$] = '{1, 2, 3, 4, 5, 8, 9, 12, 16, 17, 24, 30};
     int reg_number;
@@ -70,6 +75,7 @@
   };
 
   function automatic bit [63:0] random_scalar();
+    /*verilator no_inline_task*/
     case (env.rng.range(0, 5))
       0: return 64'd0;
       1: return '1;
@@ -81,6 +87,7 @@
 
   // One random integer instruction of the main path at the current vtype
   function automatic prog_item_t random_alu();
+    /*verilator no_inline_task*/
     int kind = env.rng.range(0, 99);
     bit vm = !env.rng.chance(30);
     int vd = pick_reg();
@@ -143,6 +150,7 @@
   bit [63:0] hot_bases[$];
 
   function automatic void make_hot_bases(bit faults);
+    /*verilator no_inline_task*/
     hot_bases.delete();
     for (int k = 0; k < 6; k++)
       hot_bases.push_back(VA_DATA + 64'(env.rng.range(0, 3) * 4096 + env.rng.range(0, 63) * 64));
@@ -160,6 +168,7 @@
 
   // Alias page and fault pages of the random streams
   function automatic void random_map(bit faults);
+    /*verilator no_inline_task*/
     env.map(VA_ALIAS, PA_DATA + 48'(2 * 4096));
     if (faults) begin
       env.map(VA_HOLE, PA_DATA + 48'(5 * 4096));
@@ -168,6 +177,7 @@
   endfunction
 
   function automatic prog_item_t random_mem(int eew_choice = 0);
+    /*verilator no_inline_task*/
     int      eews[4] = '{8, 16, 32, 64};
     int      eew = eew_choice != 0 ? eew_choice : eews[env.rng.range(0, 3)];
     bit      vm = !env.rng.chance(25);
@@ -197,6 +207,7 @@
   endfunction
 
   function automatic void random_vset();
+    /*verilator no_inline_task*/
     int sews[4] = '{8, 16, 32, 64};
     int codes[7] = '{5, 6, 7, 0, 1, 2, 3};
     int sew;
@@ -216,6 +227,7 @@
   endfunction
 
   function automatic void random_csr();
+    /*verilator no_inline_task*/
     case (env.rng.range(0, 7))
       0: env.add(csrr(env.csr_list[env.rng.range(0, 6)]));
       1: env.add(csrwi(CSR_VXRM, 5'(env.rng.range(0, 3))));
@@ -239,6 +251,7 @@
   // first, so the stream goes on at SEW 8 after it. The unused funct6 are
   // also clear of Zvbb, Zvbc and Zvfbfwma.
   function automatic void add_reserved();
+    /*verilator no_inline_task*/
     int opi_free[$] = '{6'b001000, 6'b001101, 6'b100100, 6'b100110, 6'b111001};
     int opm_free[$] = '{6'b010001, 6'b010011, 6'b010101, 6'b010110};
     int opf_free[$] = '{6'b001011, 6'b001100, 6'b010101, 6'b011010, 6'b100010};
@@ -271,6 +284,7 @@
   // multiply, divide and fixed-point instructions join the ALU draws; the
   // extra draw is made only then, so older tests keep their streams.
   function automatic void random_stream(int count, bit faults, int illegal, bit units = 1'b0);
+    /*verilator no_inline_task*/
     make_hot_bases(faults);
     set_config(env.rng.range(1, 64), 64, 3);
     for (int k = 0; k < count; k++) begin
@@ -290,11 +304,13 @@
   endfunction
 
   function automatic void prologue();
+    /*verilator no_inline_task*/
     env.add_register_init();
     set_config(16, 64, 0);
   endfunction
 
   task automatic finish();
+    /*verilator no_inline_task*/
     env.add_final_dump();
     run_program();
     if (u_mem.leftover() != "")
@@ -306,6 +322,7 @@
   // dump and compare and draws a new one until n cycles have passed. Without
   // the plusarg it runs its single stream as before.
   task automatic another_round(output bit more);
+    /*verilator no_inline_task*/
     longint target;
     more = 1'b0;
     if (!$value$plusargs("cycles=%d", target)) return;
@@ -317,6 +334,7 @@
 
   // Bandwidth and latency runs use a fixed 40-cycle memory and no stalls
   function automatic void quiet_world();
+    /*verilator no_inline_task*/
     env.issue_gap_pct = 0;
     env.resp_stall_pct = 0;
     env.tlb_lat_min = 1;
@@ -335,6 +353,7 @@
   // Directed tests
 
   task automatic test_smoke();
+    /*verilator no_inline_task*/
     prologue();
     set_config(16, 32, 0);
     env.add(op_vv("vadd", F6_VADD, 1, 2, 3));
@@ -347,6 +366,7 @@
 
   // vset* over every SEW and LMUL code, AVL edges and the x0 forms
   task automatic test_vset();
+    /*verilator no_inline_task*/
     int sews[5] = '{8, 16, 32, 64, 128};
     prologue();
     for (int s = 0; s < 5; s++) begin
@@ -396,6 +416,7 @@
   endtask
 
   task automatic test_csr();
+    /*verilator no_inline_task*/
     prologue();
     foreach (env.csr_list[k]) env.add(csrr(env.csr_list[k]));
     env.add(csrwi(CSR_VXRM, 5'd3));
@@ -436,6 +457,7 @@
 
   // Every main-path integer instruction at every legal SEW and LMUL
   task automatic test_ialu();
+    /*verilator no_inline_task*/
     int sews[4] = '{8, 16, 32, 64};
     int codes[7] = '{5, 6, 7, 0, 1, 2, 3};
     prologue();
@@ -472,6 +494,7 @@
 
   // Unit-stride loads and stores at every EEW, masked, mask and whole-register forms
   task automatic test_ldst();
+    /*verilator no_inline_task*/
     int eews[4] = '{8, 16, 32, 64};
     int codes[7] = '{5, 6, 7, 0, 1, 2, 3};
     prologue();
@@ -513,6 +536,7 @@
 
   // Fault-only-first at element 0, at element 5, and with vstart 3
   task automatic test_ff();
+    /*verilator no_inline_task*/
     bit [63:0] edge_page = VA_HOLE + 64'h1000;
     prologue();
     env.map(VA_HOLE, PA_DATA + 48'h8000);
@@ -545,6 +569,7 @@
 
   // vl 0 and vstart at or above vl, masked, mask-undisturbed
   task automatic test_vl0();
+    /*verilator no_inline_task*/
     prologue();
     set_config(0, 32, 1, 1'b0, 1'b0);
     env.add(op_vv("vadd", F6_VADD, 8, 16, 24, 1'b0));
@@ -576,6 +601,7 @@
   // Page faults at the first, a middle and the last element of 4 KiB and
   // 2 MiB pages, retried after the handler maps the page
   task automatic test_page_fault();
+    /*verilator no_inline_task*/
     bit [63:0] small_next = VA_HOLE + 64'h1000;
     bit [63:0] huge_next = VA_HUGE + 64'(HUGE_BYTES);
     int        offsets[3];
@@ -613,6 +639,7 @@
 
   // Access faults, misaligned elements and faults without a fix
   task automatic test_misaligned();
+    /*verilator no_inline_task*/
     prologue();
     random_map(1'b1);
     set_config(16, 64, 0);
@@ -632,6 +659,7 @@
 
   // Masked loads with a misaligned base, on mapped, faulting and missing pages
   task automatic test_masked_misaligned();
+    /*verilator no_inline_task*/
     prologue();
     random_map(1'b1);
     set_config(32, 8, 7);
@@ -646,6 +674,7 @@
 
   // Whole-register moves onto their own source
   task automatic test_vmvnr_self();
+    /*verilator no_inline_task*/
     prologue();
     set_config(8, 32, 0);
     env.add(vmvnr(3, 3, 1));
@@ -659,6 +688,7 @@
 
   // R1: two producers of one register around a reader, LMUL 1 and 8
   task automatic test_r1();
+    /*verilator no_inline_task*/
     int codes[2] = '{0, 3};
     prologue();
     foreach (codes[c]) begin
@@ -680,6 +710,7 @@
 
   // R2: a short write behind a slow producer of the same group
   task automatic test_r2();
+    /*verilator no_inline_task*/
     prologue();
     env.mem_lat_min = 150;
     env.mem_lat_max = 200;
@@ -699,6 +730,7 @@
 
   // R3: a store to the bytes of an older load still waiting for data
   task automatic test_r3();
+    /*verilator no_inline_task*/
     prologue();
     env.mem_lat_min = 100;
     env.mem_lat_max = 200;
@@ -716,6 +748,7 @@
 
   // R4: a masked reader of v0 and then a writer of v0, as an ALU op and as a load
   task automatic test_r4();
+    /*verilator no_inline_task*/
     prologue();
     env.mem_lat_min = 60;
     env.mem_lat_max = 150;
@@ -736,6 +769,7 @@
 
   // R5: vxsat written by csrwi behind other work, then read back
   task automatic test_r5();
+    /*verilator no_inline_task*/
     prologue();
     set_config(64, 64, 3);
     env.add(op_vv("vsaddu", F6_VSADDU, 8, 16, 24));
@@ -758,6 +792,7 @@
   // R6: a kill in every cycle of a page-crossing load's pre-pass while its
   // second page is slow to translate; registers are compared at every kill
   task automatic test_r6();
+    /*verilator no_inline_task*/
     bit [63:0] base = VA_DATA + 64'h1000 - 64'h100;
     prologue();
     env.check_after_kill = 1'b1;
@@ -779,6 +814,7 @@
   // R7 and S2: a fault found behind older work, with a kill in every cycle
   // between the fault's TLB response and the trap response
   task automatic test_r7();
+    /*verilator no_inline_task*/
     bit [63:0] base = VA_HOLE + 64'h1000 - 64'd32;
     longint    window;
     prologue();
@@ -819,6 +855,7 @@
 
   // S3: producers of different LMUL covering one group
   task automatic test_s3();
+    /*verilator no_inline_task*/
     prologue();
     env.mem_lat_min = 120;
     env.mem_lat_max = 200;
@@ -842,6 +879,7 @@
 
   // S5: store and load through two virtual pages of one physical page
   task automatic test_alias();
+    /*verilator no_inline_task*/
     prologue();
     env.map(VA_ALIAS, PA_DATA + 48'h3000);
     env.mem_lat_min = 20;
@@ -859,6 +897,7 @@
 
   // Second review case 1: scalar accesses wait for idle_o behind vector stores
   task automatic test_scalar_order();
+    /*verilator no_inline_task*/
     prologue();
     env.mem_lat_min = 60;
     env.mem_lat_max = 200;
@@ -880,6 +919,7 @@
   // Kills with an empty queue, a full queue, responses held back and a
   // trap hold, and interrupts at random during random work
   task automatic test_kill();
+    /*verilator no_inline_task*/
     prologue();
     env.check_after_kill = 1'b1;
     env.add(ctl_item(IT_DRAIN));
@@ -919,6 +959,7 @@
   // As test_kill, with encodings that no build decodes in the trap hold and
   // in the random work
   task automatic test_kill_illegal();
+    /*verilator no_inline_task*/
     prologue();
     env.check_after_kill = 1'b1;
     env.add(ctl_item(IT_DRAIN));
@@ -960,6 +1001,7 @@
   endtask
 
   task automatic test_random();
+    /*verilator no_inline_task*/
     bit more;
     prologue();
     random_map(1'b0);
@@ -971,6 +1013,7 @@
   endtask
 
   task automatic test_random_fault();
+    /*verilator no_inline_task*/
     bit more;
     prologue();
     random_map(1'b1);
@@ -984,6 +1027,7 @@
   endtask
 
   task automatic test_random_illegal();
+    /*verilator no_inline_task*/
     bit more;
     prologue();
     random_map(1'b1);
@@ -998,6 +1042,7 @@
   endtask
 
   task automatic test_backpressure();
+    /*verilator no_inline_task*/
     prologue();
     random_map(1'b1);
     env.issue_gap_pct = 40;
@@ -1015,6 +1060,7 @@
   endtask
 
   task automatic test_axi_error();
+    /*verilator no_inline_task*/
     prologue();
     random_map(1'b0);
     env.r_err_pct = 10;
@@ -1028,6 +1074,7 @@
 
   // Reset in the middle of traffic, and an issue in the first cycle after it
   task automatic test_reset();
+    /*verilator no_inline_task*/
     prologue();
     random_map(1'b1);
     env.issue_at_release = 1'b1;
@@ -1044,6 +1091,7 @@
 
   // Copy bandwidth: vle64/vse64 at LMUL 8 against a fixed 40-cycle memory
   task automatic test_copy_bw();
+    /*verilator no_inline_task*/
     real read_pct;
     real write_pct;
     prologue();
@@ -1075,6 +1123,7 @@
   // with nothing older and behind older work. Behind older work the start
   // is the later of the TLB response and the previous response.
   task automatic test_fault_latency();
+    /*verilator no_inline_task*/
     longint alone;
     longint behind_raw;
     longint behind;
@@ -1125,6 +1174,7 @@
   // for an add feeding a store at LMUL 8. The LMUL 8 add pair is left out
   // there, because its consumer waits for the ALU itself, not for data.
   task automatic test_chain_latency();
+    /*verilator no_inline_task*/
     int     codes[2] = '{0, 3};
     longint extra[2];
     longint direct[3] = '{-1, -1, -1};
@@ -1187,6 +1237,7 @@
   endtask
 
   function automatic logic [NUM_GROUPS-1:0] register_groups(int first, int count);
+    /*verilator no_inline_task*/
     logic [NUM_GROUPS-1:0] groups = '0;
     for (int r = first; r < first + count; r++)
       for (int k = 0; k < GROUPS_PER_REG; k++) groups[r * GROUPS_PER_REG + k] = 1'b1;
@@ -1195,6 +1246,7 @@
 
   // Keep the worst figure of the armed pair; a pair not seen fails
   function automatic void take_chain(inout longint worst, input string pair);
+    /*verilator no_inline_task*/
     chain_armed = 1'b0;
     if (chain_write_at < 0 || chain_read_at < 0) begin
       env.fail($sformatf("%s: chaining not seen inside the block (first write at %0d, consumer read at %0d)",
@@ -1209,6 +1261,7 @@
   // so the tests fail while the block still answers them as illegal.
 
   function automatic void assume_units_built();
+    /*verilator no_inline_task*/
     env.model.built[UNIT_IMUL] = 1'b1;
     env.model.fixed_point_built = 1'b1;
   endfunction
@@ -1246,6 +1299,7 @@
   };
 
   function automatic bit averaging(unit_op_t op);
+    /*verilator no_inline_task*/
     return op.funct6 inside {F6_VAADDU, F6_VAADD, F6_VASUBU, F6_VASUB};
   endfunction
 
@@ -1255,6 +1309,7 @@
   int special_regs[3] = '{8, 16, 24};
 
   function automatic bit [63:0] special_value(int which);
+    /*verilator no_inline_task*/
     bit [63:0] sign = 64'd1 << (gen_sew - 1);
     case (which)
       0: return 64'd0;
@@ -1265,10 +1320,12 @@
   endfunction
 
   function automatic void load_specials();
+    /*verilator no_inline_task*/
     for (int k = 0; k < 3; k++) env.add(vmv_vx(special_regs[k], special_value(k)));
   endfunction
 
   function automatic bit [63:0] unit_scalar();
+    /*verilator no_inline_task*/
     case (env.rng.range(0, 7))
       0: return special_value(0);
       1: return special_value(1);
@@ -1282,6 +1339,7 @@
   // favour the special registers, so division by zero, signed overflow and
   // saturation at both ends come up often.
   function automatic prog_item_t unit_item(unit_op_t op, int form, bit vm, bit is_mul);
+    /*verilator no_inline_task*/
     bit       opm = is_mul || averaging(op);
     int       group = lmul_eighths(gen_lmul) < 8 ? 1 : lmul_eighths(gen_lmul) / 8;
     int       vd = op.kind == 1 ? pick_reg(16) : pick_reg();
@@ -1299,6 +1357,7 @@
 
   // Every form of every entry, masked and unmasked, at the current vtype
   function automatic void all_unit_ops(unit_op_t ops[$], bit is_mul);
+    /*verilator no_inline_task*/
     foreach (ops[k]) begin
       load_specials();
       for (int form = 0; form < 3; form++) begin
@@ -1312,6 +1371,7 @@
   // A random multiply, divide or fixed-point instruction, sometimes behind a
   // new vxrm or a vxsat read
   function automatic void random_unit_op();
+    /*verilator no_inline_task*/
     bit is_mul = env.rng.chance(50);
     unit_op_t op;
     int form;
@@ -1326,6 +1386,7 @@
 
   // Every multiply and divide form at every legal SEW and LMUL
   task automatic test_imul();
+    /*verilator no_inline_task*/
     int sews[4] = '{8, 16, 32, 64};
     int codes[7] = '{5, 6, 7, 0, 1, 2, 3};
     prologue();
@@ -1347,6 +1408,7 @@
   // A consumer chained on a divide that is still iterating, then a kill at
   // several points of the divide; registers are compared after every kill
   task automatic test_div_chain();
+    /*verilator no_inline_task*/
     int sews[4] = '{8, 16, 32, 64};
     int delays[8] = '{0, 1, 2, 5, 12, 40, 100, 300};
     prologue();
@@ -1383,6 +1445,7 @@
   // Fixed point at every SEW and LMUL in all four rounding modes, with
   // vxsat read back and cleared
   task automatic test_fixed();
+    /*verilator no_inline_task*/
     int sews[4] = '{8, 16, 32, 64};
     int codes[7] = '{5, 6, 7, 0, 1, 2, 3};
     prologue();
@@ -1428,6 +1491,7 @@
   // nothing is written and vxsat stays clear. A nonzero vstart makes every
   // arithmetic instruction illegal, whatever vl is.
   task automatic test_units_vl0();
+    /*verilator no_inline_task*/
     unit_op_t ops[$];
     ops = mul_ops;
     foreach (fixed_ops[k]) ops.push_back(fixed_ops[k]);
@@ -1458,6 +1522,7 @@
   endtask
 
   task automatic test_random_units();
+    /*verilator no_inline_task*/
     bit more;
     prologue();
     assume_units_built();
@@ -1470,6 +1535,7 @@
   endtask
 
   task automatic test_random_units_fault();
+    /*verilator no_inline_task*/
     bit more;
     prologue();
     assume_units_built();
@@ -1489,6 +1555,7 @@
 
   // kill_done_o never comes in the cycle right after kill_i
   function automatic void check_kill_done_gap(string where);
+    /*verilator no_inline_task*/
     if (watch_kill_at >= 0 && watch_done_at >= 0 && watch_done_at - watch_kill_at < 2)
       env.fail($sformatf("%s: kill_done_o %0d cycle after kill_i, expected 2 or more", where,
                          watch_done_at - watch_kill_at));
@@ -1498,6 +1565,7 @@
   // kill, is accepted in the cycle after kill_done_o and sees the CSRs of the
   // last retired instruction, not those of a flushed vset
   task automatic kill_offer(int delay);
+    /*verilator no_inline_task*/
     bit [63:0] base = VA_DATA + 64'h5000 + 64'(64 * delay);
     int        load_index;
     int        vset_index;
@@ -1538,6 +1606,7 @@
   // The core issues a flushed store again after kill_done_o, so only AWVALID
   // and responses up to kill_done_o belong to the killed one.
   task automatic kill_store_sweep(bit fault);
+    /*verilator no_inline_task*/
     bit [63:0] base = (fault ? VA_HOLE : VA_DATA + 64'h7000) + 64'h1000 - 64'h20;
     bit [63:0] second_page = base + 64'h20;
     longint    tlb_offset;
@@ -1625,6 +1694,7 @@
   endtask
 
   task automatic test_kill_cycle();
+    /*verilator no_inline_task*/
     prologue();
     random_map(1'b1);
     quiet_world();
@@ -1666,6 +1736,7 @@
   // The active element 3 is misaligned, so the access traps before any
   // translation; with no active element it retires without one.
   task automatic straddle_case(bit store, bit [4:0] mask);
+    /*verilator no_inline_task*/
     bit [63:0] base = VA_HOLE + 64'h2ffb;
     int        first;
     env.add(vsetivli(X_T0, 5'd5, 10'(vtypei(32, 0, 1'b1, 1'b0))));
@@ -1685,6 +1756,7 @@
   endtask
 
   task automatic test_vmvnr_after_fault();
+    /*verilator no_inline_task*/
     prologue();
     random_map(1'b1);
     straddle_case(1'b0, 5'd8);
@@ -1707,6 +1779,7 @@
   // ------------------------------------------------------------------
 
   task automatic run_test(string name);
+    /*verilator no_inline_task*/
     case (name)
       "smoke": test_smoke();
       "vset": test_vset();
@@ -1751,7 +1824,9 @@
       "vmvnr_after_fault": test_vmvnr_after_fault();
       default: begin
         bit found;
-        run_fp_test(name, found);
+        // The FP tests are inlined, so they run in a fork of their own to get
+        // a coroutine apart from the main one
+        fork run_fp_test(name, found); join
         if (!found) run_perm_test(name, found);
         if (!found) run_mem_test(name, found);
         if (!found) env.fail($sformatf("unknown test %s", name));
