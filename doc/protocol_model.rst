@@ -38,9 +38,9 @@ translation. A request is taken in the step that raises it. The block never
 withdraws a raised request and counts it as owed from that cycle, also when
 its pre-pass is flushed, so a TLB that takes it later only delays the answer,
 which the model already allows. The data phase moves one element per page
-once that page has cleared, under the commit rule. When the program has ended and the block is
-empty the model starts again, so a state with no way forward is reported as a
-deadlock.
+once that page has cleared, under the commit rule. When the program has ended
+and the block is empty the model starts again, so a state with no way forward
+is reported as a deadlock.
 
 The kill is registered as in the block. The core's kill sets a flag, and the
 flush follows as a step of its own, decided from the state at that step. In

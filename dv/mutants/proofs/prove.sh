@@ -33,7 +33,7 @@ open(path, "w").write("\n".join(lines))
 PY
 
   sed -e "s#@ROOT@#$root#g" -e "s#@MUTANT@#$dir/mutant.sv#g" "$script" > "$dir/proof.eqy"
-  if (cd "$dir" && eqy -j 2 -f proof.eqy > eqy.log 2>&1); then
+  if (cd "$dir" && eqy -j "${JOBS:-2}" -f proof.eqy > eqy.log 2>&1); then
     echo "$id EQUIVALENT"
   else
     echo "$id NOT PROVED (see $dir/eqy.log)"
