@@ -202,6 +202,36 @@ A row leaves it only when it does not build or its line is gone, and later
 draws only add rows. A unit joins ``ci_units`` in the landing where its own
 tests first pass.
 
+Equivalence proofs
+------------------
+
+A survivor whose fault changes nothing the design can show is proved
+equivalent with eqy instead of waived. ``dv/mutants/equivalent`` names each
+such mutant with its eqy script and the reason, and ``run.sh`` accepts a
+survivor listed there. ``dv/mutants/proofs/prove.sh <id>`` reruns a proof
+outside CI. It applies the mutant to a copy of its file as ``run.sh`` does,
+also at a line that moved, and runs eqy with a depth-2 induction on every
+partition. A partition that fails or stays undecided leaves the mutant not
+proved.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 22 40
+
+   * - Mutant
+     - Line
+     - Partitions
+     - Result
+   * - M02
+     - ``mvu_issue_decode.sv`` 259 (drawn at 261)
+     - 995
+     - equivalent, 12 minutes of CPU time on one job
+   * - M09
+     - ``mvu_seq_sb.sv`` 181
+     - 33
+     - equivalent, 19 minutes of CPU time on one job (the partition of the
+       checker verdict alone took 17 minutes of wall time)
+
 Make targets
 ============
 
