@@ -205,8 +205,38 @@ A row leaves it only when it does not build or its line is gone, and later
 draws only add rows. A unit joins ``ci_units`` in the landing where its own
 tests first pass.
 
+Equivalence proofs
+------------------
+
+A survivor whose fault changes nothing the design can show is proved
+equivalent with eqy instead of waived. ``dv/mutants/equivalent`` names each
+such mutant with its eqy script and the reason, and ``run.sh`` accepts a
+survivor listed there. ``dv/mutants/proofs/prove.sh <id>`` reruns a proof
+outside CI. It applies the mutant to a copy of its file as ``run.sh`` does,
+also at a line that moved, and runs eqy with a depth-2 induction on every
+partition. A partition that fails or stays undecided leaves the mutant not
+proved.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 22 40
+
+   * - Mutant
+     - Line
+     - Partitions
+     - Result
+   * - M02
+     - ``mvu_issue_decode.sv`` 259 (drawn at 261)
+     - 995
+     - equivalent, 12 minutes of CPU time on one job
+   * - M09
+     - ``mvu_seq_sb.sv`` 181
+     - 33
+     - equivalent, 19 minutes of CPU time on one job (the partition of the
+       checker verdict alone took 17 minutes of wall time)
+
 Formal proofs
-======
+=============
 
 ``make formal`` (``dv/formal/run.sh``) runs SymbiYosys on the blocks whose
 ordering rules are easiest to get wrong and hardest to reach in simulation.
@@ -304,36 +334,6 @@ returns beats only of bursts it was sent, with ``last`` on the final beat,
 and that the drain takes only written slots. That the drain then hands each
 slot to the run it belongs to (``mvu_lsu_load_merge``) is not proved, and
 neither are the store side and the ordering between loads and stores.
-=======
-Equivalence proofs
-------------------
-
-A survivor whose fault changes nothing the design can show is proved
-equivalent with eqy instead of waived. ``dv/mutants/equivalent`` names each
-such mutant with its eqy script and the reason, and ``run.sh`` accepts a
-survivor listed there. ``dv/mutants/proofs/prove.sh <id>`` reruns a proof
-outside CI. It applies the mutant to a copy of its file as ``run.sh`` does,
-also at a line that moved, and runs eqy with a depth-2 induction on every
-partition. A partition that fails or stays undecided leaves the mutant not
-proved.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 8 30 22 40
-
-   * - Mutant
-     - Line
-     - Partitions
-     - Result
-   * - M02
-     - ``mvu_issue_decode.sv`` 259 (drawn at 261)
-     - 995
-     - equivalent, 12 minutes of CPU time on one job
-   * - M09
-     - ``mvu_seq_sb.sv`` 181
-     - 33
-     - equivalent, 19 minutes of CPU time on one job (the partition of the
-       checker verdict alone took 17 minutes of wall time)
 
 Make targets
 ============
@@ -386,7 +386,7 @@ Make targets
      - release, outside CI
 
 Elaboration checks
-===========
+==================
 
 ``make elab`` reads the whole design with the front end of the synthesis flow
 and fails on a latch, a combinational loop, an undriven bit or a multiply
@@ -450,7 +450,7 @@ clean run spent 311 s of CPU time in Yosys, against 775 s before
      - ``check`` on the flattened design, ``bus_err_clear_i`` of
        ``u_lsu_data`` used but not driven
      - 728 s
-=======
+
 Coverage
 ========
 
