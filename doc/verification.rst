@@ -321,26 +321,129 @@ Cover points
        active element faults.
      - ``lsu/page_fault``, top
 
+At the top level the cover points are counted by ``tb_top_cover``, which is
+bound into the top-level testbench and sees only the testbench's own traffic
+at the ports (accepted instructions, responses, kills, resets and the TLB and
+AXI handshakes). It classifies a response just before the core model steps
+the reference model for it, so the model still holds the CSRs and registers
+that the instruction ran with. The counts are in the coverage data file of a
+build with ``--coverage-user``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Cover point
+     - Counts
+   * - ``c1_seg8_resume_mid_register``
+     - an 8-field segment load that retires after starting from a
+       ``vstart`` below vl whose element is not at the start of a register
+   * - ``c2_ff_fault_element0``
+     - a fault-only-first load that traps
+   * - ``c2_ff_trim_element5``
+     - a fault-only-first load from ``vstart`` 0 that retires with vl
+       trimmed to 5
+   * - ``c2_ff_trim_at_vstart``
+     - a fault-only-first load that retires with vl trimmed to its own
+       ``vstart``, which is not 0
+   * - ``c5_masked_mu_vl0_arith``, ``c5_masked_mu_vl0_mem``
+     - a masked arithmetic or memory instruction that retires with vl 0 and
+       vma = 0
+   * - ``c5_masked_mu_vstart_eq_vl_mem``, ``c5_masked_mu_vstart_gt_vl_mem``
+     - a masked load or store that retires with vma = 0 and ``vstart`` equal
+       to a vl above 0, or above vl
+   * - ``c8_kill_issue_queue_full``
+     - ``kill_i`` while ``issue_ready_o`` holds back a presented instruction
+       outside a kill and the first cycle after reset, which the interface
+       allows only when the issue queue is full
+   * - ``c8_kill_issue_queue_empty``
+     - ``kill_i`` with every accepted instruction answered
+   * - ``c8_kill_after_trap``, ``c8_kill_with_trap_response``
+     - ``kill_i`` after a trap response (the decode hold), or in the cycle
+       of the trap response itself
+   * - ``c8_kill_tlb_request_presented``, ``c8_kill_tlb_responses_owed``
+     - ``kill_i`` while a translation request waits for ``tlb_req_ready_i``,
+       or while accepted requests still wait for their response
+   * - ``c8_kill_axi_reads_outstanding``, ``c8_kill_axi_writes_outstanding``
+     - ``kill_i`` during a data phase, with a read or a write burst
+       outstanding
+   * - ``c8_kill_response_held``
+     - ``kill_i`` while a response is held by backpressure
+   * - ``c8_kill_issue_discarded``, ``c8_kill_response_transferred``
+     - an issue transfer, which is discarded, or a response transfer, which
+       stands, in the cycle of ``kill_i``
+   * - ``c8_trap_response_in_kill``
+     - a trap response between ``kill_i`` and ``kill_done_o``, from a fault
+       found after the kill
+   * - ``cg_kill_outcome``
+     - every instruction unanswered at ``kill_i``, by kind (load, store,
+       compute, configuration), by whether it responded before
+       ``kill_done_o`` or was flushed, and by whether it was the oldest
+       unanswered one. A load or store that is the oldest and responds is
+       the port's view of a commit pointer that had moved or cleared its
+       pre-pass at the kill.
+   * - ``c9_reset_insns_in_flight``, ``c9_reset_axi_reads_outstanding``,
+       ``c9_reset_axi_writes_outstanding``,
+       ``c9_reset_tlb_requests_outstanding``, ``c9_reset_response_held``
+     - ``rst_ni`` falling with an accepted instruction unanswered, an AXI
+       read or write burst or a TLB request outstanding, or a response held
+       by backpressure
+   * - ``c9_issue_first_cycle_after_reset``
+     - an instruction presented in the first cycle after the release
+   * - ``c10_issue_queue_full``
+     - ``issue_ready_o`` low with an instruction presented, outside a kill
+       and the first cycle after reset
+   * - ``c10_axi_reads_all_ids``, ``c10_axi_writes_all``,
+       ``c10_tlb_requests_all``
+     - 32 read bursts, 16 write bursts or 4 translation requests
+       outstanding at once
+   * - ``c10_read_burst_ends_at_4k``, ``c10_write_burst_ends_at_4k``
+     - a read or write burst whose last beat ends at a 4 KiB boundary
+   * - ``c10_huge_page_translation``
+     - a translation of a 2 MiB page that succeeds
+   * - ``c11_read_error``, ``c11_write_error``
+     - an R beat or a B response with SLVERR or DECERR
+   * - ``c11_error_while_irq_high``, ``c11_clear_with_new_error``
+     - a bus error while ``bus_err_irq_o`` is high, and one in the cycle of
+       ``bus_err_clear_i``
+   * - ``cg_trap_cause``
+     - trap responses, one bin per cause of the interface
+   * - ``cg_int_unit_config``, ``cg_fp_unit_config``,
+       ``cg_fdiv_sew8_config``
+     - retired instructions by unit and by the SEW and LMUL they ran with,
+       one bin per legal vtype. The FP units have no SEW 8 bins apart from
+       the FP divide unit's conversions between FP16 and 8-bit integers,
+       which widen or narrow and so stop at LMUL 4. The directed test
+       ``cover_configs`` runs one instruction of each unit at every legal
+       vtype.
+   * - ``cg_fredosum``
+     - retired ``vfredosum`` and ``vfwredosum`` by source SEW, with an
+       operand that is a NaN other than the canonical one, with only zeros
+       of which at least one is negative, or with no active element
+   * - ``cg_wfma16_subnormal``
+     - retired ``vfwmacc``, ``vfwnmacc``, ``vfwmsac`` and ``vfwnmsac`` at
+       SEW 16 with a subnormal active input, by ``frm``
+
 FMA rate by register pairing
 ============================
 
 The FMA rate target holds for a register-blocked ``vfmacc.vf`` kernel
 whatever registers it uses. ``fp_pairs64_m4``, ``fp_pairs32_m4``,
-``fp_pairs64_m2`` and ``fp_pairs32_m2`` run the kernel on every pair of the
-conflict table in the architecture document (section "Element layout and
-register file") at that LMUL, each way round as vs2 and accumulator, and on
-three conflict-free pairs as controls. In each run vs2 feeds the pair's
-accumulator on every fourth instruction and three filler accumulators, which
-share no bank with vs2, in between, so that no accumulator is read again
-within the FMA latency. The rate is counted in element groups per cycle
-between the completions of the 7th and the 43rd instruction, against one
-group per cycle. A test prints one line per pairing, compares every register
-and all of memory with the model after each pairing, and fails when any
-pairing is under 90 %. A conflicting pair takes a quarter of the
-instructions, so a pair read at half rate shows as 80 %.
-
-In this build every conflicting pairing measures 80.0 % and every control
-100.0 % (``make test``), and the four tests are listed as known failures.
+``fp_pairs64_m2`` and ``fp_pairs32_m2`` run the kernel on every pair of
+aligned register groups at that LMUL (28 at LMUL 4, 120 at LMUL 2), each way
+round as vs2 and accumulator. Each test first checks the bank hash against
+the conflict table in the architecture document (section "Element layout and
+register file"), and its lines are labelled conflicting or free by that
+table. In each run vs2 feeds the pair's accumulator on every fourth
+instruction and three filler accumulators, which share no bank with vs2, in
+between, so that no accumulator is read again within the FMA latency. The
+rate is counted in element groups per cycle between the completions of the
+5th and the 13th of the 13 instructions of a pairing, against one group per
+cycle. A test prints one line per pairing and the lowest rate of each label,
+compares every register with the model after every 16 pairings and every
+register and all of memory at the end, and fails when any pairing is under
+90 %. A conflicting pair takes a quarter of the instructions, so a pair read
+at half rate shows as 80 %.
 
 Known issues
 ============

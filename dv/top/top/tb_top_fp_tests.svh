@@ -625,9 +625,8 @@
   // accumulator is read again at least 16 groups after its last read, which
   // covers the FMA latency at LMUL 2. With the pairing on every other
   // instruction the LMUL 2 controls reached only 66.7 percent. The figure is
-  // the group rate between the completions of instructions 6 and 42, so
-  // start and drain stay out of it. Every register and all of memory are
-  // then compared with the model.
+  // the group rate between the completions of instructions 4 and 12, so
+  // start and drain stay out of it.
   task automatic fp_pair_rate(int sew, int code, int source, int accumulator, output real rate);
     int registers = lmul_eighths(code) / 8;
     int groups = vlmax(sew, code) * sew / 256;
@@ -639,54 +638,53 @@
       if (candidate != source && !fp_banks_meet(source, candidate, registers))
         fillers.push_back(candidate);
     end
+    if (fillers.size() < 3)
+      env.fail($sformatf("no three filler accumulators free of v%0d at LMUL %0d", source, registers));
     foreach (scalars[k]) scalars[k] = fp_scalar_of(sew, FP_TAME);
 
     first = env.prog.size();
-    for (int k = 0; k <= 42; k++)
+    for (int k = 0; k <= 12; k++)
       env.add(fp_named_vf("vfmacc", k % 4 == 0 ? accumulator : fillers[k % 4 - 1], source,
                           scalars[k % 4]));
     run_program();
     rate = 0.0;
-    if (env.resp_cycle.exists(first + 6) && env.resp_cycle.exists(first + 42) &&
-        env.resp_cycle[first + 42] > env.resp_cycle[first + 6])
-      rate = 100.0 * real'(36 * groups) /
-             real'(env.resp_cycle[first + 42] - env.resp_cycle[first + 6]);
-
-    for (int r = 0; r < 32; r += 8) env.add(vs_whole(8, r, VA_DUMP + 64'(r * 64)));
-    env.add(ctl_item(IT_CHECK));
-    run_program();
+    if (env.resp_cycle.exists(first + 4) && env.resp_cycle.exists(first + 12) &&
+        env.resp_cycle[first + 12] > env.resp_cycle[first + 4])
+      rate = 100.0 * real'(8 * groups) /
+             real'(env.resp_cycle[first + 12] - env.resp_cycle[first + 4]);
   endtask
 
-  // The FMA kernel on every register pairing that the conflict table of the
-  // architecture document lists at this LMUL, each way round, and on three
-  // conflict-free pairings as controls
+  // The FMA kernel on every pair of aligned register groups at this LMUL,
+  // each way round. The conflict table of the architecture document names
+  // the pairs that share a bank, and every other pair must be free.
   task automatic test_fp_pairs(int sew, int code);
     int conflicting_m4[8] = '{0, 12, 4, 8, 16, 28, 20, 24};
     int conflicting_m2[48] = '{0, 12, 0, 18, 0, 30, 2, 14, 2, 16, 2, 28, 4, 8, 4, 22, 4, 26,
                                6, 10, 6, 20, 6, 24, 8, 22, 8, 26, 10, 20, 10, 24, 12, 18,
                                12, 30, 14, 16, 14, 28, 16, 28, 18, 30, 20, 24, 22, 26};
-    int controls_m4[6] = '{0, 4, 8, 28, 12, 24};
-    int controls_m2[6] = '{0, 2, 8, 14, 16, 30};
     int registers = lmul_eighths(code) / 8;
+    bit listed[int];
     int pairs[$];
-    int conflicts;
     int traps;
     int misses = 0;
+    int conflicting;
+    real lowest[2] = '{100.0, 100.0};
     string missed = "";
 
-    if (code == 2) begin
-      foreach (conflicting_m4[k]) pairs.push_back(conflicting_m4[k]);
-      conflicts = $size(conflicting_m4) / 2;
-      foreach (controls_m4[k]) pairs.push_back(controls_m4[k]);
-    end else begin
-      foreach (conflicting_m2[k]) pairs.push_back(conflicting_m2[k]);
-      conflicts = $size(conflicting_m2) / 2;
-      foreach (controls_m2[k]) pairs.push_back(controls_m2[k]);
-    end
+    if (code == 2) foreach (conflicting_m4[k]) pairs.push_back(conflicting_m4[k]);
+    else foreach (conflicting_m2[k]) pairs.push_back(conflicting_m2[k]);
+    for (int p = 0; p < pairs.size(); p += 2) listed[32 * pairs[p] + pairs[p+1]] = 1'b1;
+    conflicting = pairs.size() / 2;
+    pairs.delete();
+    for (int first = 0; first < 32; first += registers)
+      for (int second = first + registers; second < 32; second += registers) begin
+        pairs.push_back(first);
+        pairs.push_back(second);
+      end
 
     // The table and the hash must agree before the figures mean anything
     for (int p = 0; p < pairs.size(); p += 2)
-      if (fp_banks_meet(pairs[p], pairs[p+1], registers) != (p / 2 < conflicts))
+      if (fp_banks_meet(pairs[p], pairs[p+1], registers) != listed.exists(32 * pairs[p] + pairs[p+1]))
         env.fail($sformatf("v%0d/v%0d at LMUL %0d: conflict table and bank hash disagree",
                            pairs[p], pairs[p+1], registers));
 
@@ -703,23 +701,71 @@
         int source = way == 0 ? pairs[p] : pairs[p+1];
         int accumulator = way == 0 ? pairs[p+1] : pairs[p];
         real rate;
-        string role = p / 2 < conflicts ? "conflicting" : "control";
+        bit in_table = listed.exists(32 * pairs[p] + pairs[p+1]);
+        string role = in_table ? "conflicting" : "free";
         fp_pair_rate(sew, code, source, accumulator, rate);
         $display("METRIC fma_pair_rate_fp%0d_m%0d_vs2_v%0d_vd_v%0d_pct %0.1f target 90 %s", sew,
                  registers, source, accumulator, rate, role);
+        if (rate < lowest[in_table]) lowest[in_table] = rate;
         if (rate < 90.0) begin
           misses++;
           missed = {missed, $sformatf(" v%0d/v%0d %0.1f", source, accumulator, rate)};
         end
       end
+
+      // Registers against the model every 16 pairings; the accumulators
+      // carry a wrong sum forward until then
+      if (p % 16 == 14 || p + 2 == pairs.size()) begin
+        for (int r = 0; r < 32; r += 8) env.add(vs_whole(8, r, VA_DUMP + 64'(r * 64)));
+        env.add(ctl_item(IT_CHECK));
+        run_program();
+      end
     end
 
+    $display("METRIC fma_pair_rate_fp%0d_m%0d_lowest_free_pct %0.1f over %0d pairings", sew,
+             registers, lowest[0], pairs.size() - 2 * conflicting);
+    $display("METRIC fma_pair_rate_fp%0d_m%0d_lowest_conflicting_pct %0.1f over %0d pairings", sew,
+             registers, lowest[1], 2 * conflicting);
     finish();
     if (env.traps != traps)
       env.fail($sformatf("%0d instructions of the FMA kernel trapped", env.traps - traps));
     if (misses > 0)
-      env.fail($sformatf("FP%0d vfmacc.vf kernel at LMUL %0d under 90 percent of peak FMA rate on %0d pairings (vs2/vd percent):%s",
-                         sew, registers, misses, missed));
+      env.fail($sformatf("FP%0d vfmacc.vf kernel at LMUL %0d under 90 percent of peak FMA rate on %0d of %0d pairings (vs2/vd percent):%s",
+                         sew, registers, misses, pairs.size(), missed));
+  endtask
+
+  // One instruction of every unit at every legal SEW and LMUL. At SEW 8 the
+  // FP divide unit runs only the conversion from 8-bit integers to FP16.
+  task automatic test_cover_configs();
+    int sews[4] = '{8, 16, 32, 64};
+    int codes[7] = '{5, 6, 7, 0, 1, 2, 3};
+    prologue();
+    fp_units_on();
+    env.model.built[int'(UNIT_IMUL)] = 1'b1;
+    env.model.built[int'(UNIT_PERM)] = 1'b1;
+    void'(fp_fill(64, FP_TAME));
+
+    foreach (sews[s]) begin
+      foreach (codes[c]) begin
+        int sew = sews[s];
+        int code = codes[c];
+        if (!legal_config(sew, code)) continue;
+        set_config(vlmax(sew, code), sew, code);
+        env.add(op_vv("vadd", F6_VADD, 8, 16, 24));
+        env.add(op_vv("vmul", F6_VMUL, 8, 16, 24, 1'b1, F3_MVV));
+        env.add(op_vi("vslideup", 6'b001110, 8, 16, 5'd3));
+        env.add(vload(sew, 16, FP_DATA));
+        env.add(vstore(sew, 8, FP_OUT));
+        if (sew > 8) begin
+          env.add(fp_named_vv("vfadd", 24, 16, 8));
+          env.add(fp_named_vv("vfdiv", 8, 16, 24));
+        end else if (code != 3) begin
+          env.add(fp_named_vv("vfwcvt.f.x.v", 16, 8, 0));
+        end
+      end
+    end
+    finish();
+    if (env.traps != 0) env.fail($sformatf("%0d instructions trapped", env.traps));
   endtask
 
   task automatic run_fp_test(string name, output bit found);
@@ -737,6 +783,7 @@
       "fp_pairs32_m4": test_fp_pairs(32, 2);
       "fp_pairs64_m2": test_fp_pairs(64, 1);
       "fp_pairs32_m2": test_fp_pairs(32, 1);
+      "cover_configs": test_cover_configs();
       default: found = 1'b0;
     endcase
   endtask

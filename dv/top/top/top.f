@@ -9,3 +9,4 @@ dv/top/tb_tlb.sv
 dv/top/tb_axi_mem.sv
 dv/top/tb_port_checks.sv
 dv/top/top/tb_top.sv
+dv/top/top/tb_top_cover.sv
