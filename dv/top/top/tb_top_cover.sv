@@ -426,6 +426,7 @@ module tb_top_cover
     bit trap_response;
     bit read_error_now;
     bit write_error_now;
+    issue_req_t request;
 
     seg8_resume_mid_register <= 1'b0;
     ff_fault_element0 <= 1'b0;
@@ -491,7 +492,7 @@ module tb_top_cover
       // Responses first, because one in the cycle of kill_i or kill_done_o
       // stands
       if (response_taken && pending.size() > 0) begin
-        issue_req_t request = pending.pop_front();
+        request = pending.pop_front();
         if (request.tag == resp_i.tag) cover_response(request, resp_i);
         if (kill_window || kill_i) kill_answered++;
       end
