@@ -318,10 +318,11 @@ Exclusions
 Every exclusion is a line of ``dv/coverage_exclude.txt`` with a file
 pattern, the point kinds it applies to, a piece of text and the reason. A
 point is left out when it spans a line holding the text. A text that opens
-a function or an ```ifndef`` block takes in the whole function or block,
-and a function named this way is also left uninstrumented at build time.
-The report gives for each line how many points it removed and how many of
-them were reached.
+a function, an ```ifndef`` block or a labelled block (``begin : g_align``)
+takes in all of it, and functions and labelled blocks named this way are
+also left uninstrumented at build time. The report gives for each line how
+many points it removed and how many of them were reached, or how many source
+lines it left uninstrumented.
 
 We exclude code that cannot run in the built design, such as a ``default``
 arm that the encoding leaves unreachable, functions evaluated only at
@@ -331,7 +332,12 @@ statement, so an arm that ends in ``return`` never counts, even when it
 runs. The small helpers of the FMA core that place the element sections
 are called only with constant element numbers. Instrumented, their
 thousands of inlined copies could not be folded and the FMA testbench ran
-about five times slower, so they are left out at build time.
+about five times slower, so they are left out at build time. The same holds
+for the per-bit shift blocks of the FMA core (``g_align`` and ``g_norm``).
+Their few points fold into one for all copies and every FMA operation
+reaches them, but their counters made the FMA testbench about four times
+slower (``unit/fma vectors 1`` took 144 s of CPU time against 38 s without
+coverage, and 47 s with these blocks left out).
 
 Code that no test happens to reach is never excluded. It stays in the
 figures until a test reaches it.

@@ -82,30 +82,43 @@ def read_exclusions():
     return exclusions
 
 
+def uninstrumented(text):
+    # Functions and labelled generate blocks named by a rule are left out at
+    # build time, not only from the figures
+    return text.startswith("function") or re.search(r"\bbegin\s*:\s*\w+\s*$", text) is not None
+
+
 def spans(source, text):
     # Lines holding the text, each stretched to its endfunction or `endif
-    # when the text opens a function or a conditional block
+    # when the text opens a function or a conditional block, or to the end
+    # matching its begin when it opens a labelled block
     found = set()
     for index, line in enumerate(source):
         if text not in line:
             continue
-        closing = ("endfunction" if text.startswith("function")
-                   else "`endif" if text.startswith("`") else None)
         end = index
-        if closing:
+        if text.startswith("function") or text.startswith("`"):
+            closing = "endfunction" if text.startswith("function") else "`endif"
             while end + 1 < len(source) and not source[end].strip().startswith(closing):
                 end += 1
+        elif uninstrumented(text):
+            depth = 0
+            for end in range(index, len(source)):
+                code = source[end].split("//")[0]
+                depth += len(re.findall(r"\bbegin\b", code)) - len(re.findall(r"\bend\b", code))
+                if depth <= 0:
+                    break
         found.update(range(index + 1, end + 2))
     return found
 
 
 def build_exclusions():
-    # Functions named by an exclusion are left uninstrumented, because a
-    # helper inlined at many bit positions otherwise keeps Verilator from
-    # folding its copies
+    # Functions and blocks named by an exclusion are left uninstrumented,
+    # because code copied to many bit positions otherwise keeps a counter
+    # in every copy, which Verilator can neither fold nor drop
     config = []
     for exclusion in read_exclusions():
-        if not exclusion["text"].startswith("function"):
+        if not uninstrumented(exclusion["text"]):
             continue
         for file in sorted(Path("rtl").glob("*.sv")):
             if not fnmatch(str(file), exclusion["file"]):
@@ -176,9 +189,10 @@ def report(points, exclusions):
     failed = []
     rtl = [point for point in points if re.fullmatch(r"rtl/[^/]+\.sv", point["file"])]
     apply_exclusions(rtl, exclusions)
-    # A function rule leaves no points behind, so it only has to find its text
+    # A rule applied at build leaves no points behind, so it only has to find
+    # its text
     for exclusion in exclusions:
-        if exclusion["text"].startswith("function"):
+        if uninstrumented(exclusion["text"]):
             exclusion["used"] = sum(len(spans(file.read_text().splitlines(), exclusion["text"]))
                                     for file in Path("rtl").glob("*.sv")
                                     if fnmatch(str(file), exclusion["file"]))
@@ -236,7 +250,7 @@ def report(points, exclusions):
 
     print(f"\nexcluded points by line of {EXCLUDE_FILE}:")
     for exclusion in exclusions:
-        if exclusion["text"].startswith("function"):
+        if uninstrumented(exclusion["text"]):
             print(f"  line {exclusion['where']:>2}: {exclusion['used']:>3} source lines left uninstrumented")
         else:
             print(f"  line {exclusion['where']:>2}: {exclusion['used']:>3} points, "
