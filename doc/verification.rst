@@ -336,8 +336,7 @@ about five times slower, so they are left out at build time. The same holds
 for the per-bit shift blocks of the FMA core (``g_align`` and ``g_norm``).
 Their few points fold into one for all copies and every FMA operation
 reaches them, but their counters made the FMA testbench about four times
-slower (``unit/fma vectors 1`` took 144 s of CPU time against 38 s without
-coverage, and 47 s with these blocks left out).
+slower.
 
 Code that no test happens to reach is never excluded. It stays in the
 figures until a test reaches it.
