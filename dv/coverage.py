@@ -307,6 +307,20 @@ def run_tests(test_list, build, cov):
     return failed
 
 
+def read_known():
+    path = Path(os.environ.get("KNOWN", "dv/known_failures.txt"))
+    if not path.exists():
+        return set()
+    known = set()
+    for text in path.read_text().splitlines():
+        fields = text.split("#")[0].split()
+        if fields[:1] == ["coverage"]:
+            if len(fields) != 2:
+                sys.exit(f"coverage: unparsed line in {path}: {text}")
+            known.add(fields[1])
+    return known
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("test_list", nargs="?")
@@ -333,11 +347,23 @@ def main():
     print(f"{len(data)} data files, annotated sources in {cov / 'annotated'}")
 
     failed += report(read_points(merged), read_exclusions())
+
+    # A miss listed in the known failures as "coverage <point>" (or
+    # "coverage <unit>" for a unit's figures) is reported and does not fail
+    known = read_known()
+    listed = []
     for reason in failed:
-        print(f"COVERAGE FAILED: {reason}")
-    if not failed:
-        print("COVERAGE PASSED")
-    sys.exit(1 if failed else 0)
+        subject = reason.split(":")[0] if ":" in reason else reason.removesuffix(" not reached")
+        if subject in known:
+            listed.append(subject)
+            print(f"KNOWN ISSUE: {reason}")
+        else:
+            print(f"COVERAGE FAILED: {reason}")
+    for subject in sorted(known - set(listed)):
+        print(f"NOTE: known coverage miss now met: {subject}")
+    if len(listed) == len(failed):
+        print(f"COVERAGE PASSED ({len(listed)} known misses)" if listed else "COVERAGE PASSED")
+    sys.exit(0 if len(listed) == len(failed) else 1)
 
 
 if __name__ == "__main__":
