@@ -96,26 +96,30 @@ module mvu_issue_retire
   assign head_compute = (head.kind == KIND_VECTOR) && !head.mem;
   assign head_trimmed = head_mem && head_slot.trim;
 
+  // The payload is driven only with a response, so it leaves reset known
+  // although the queue entries behind it are not reset.
   always_comb begin
     resp_o = '0;
-    resp_o.tag = head.tag;
-    resp_o.trap = head_trap;
-    resp_o.vl = head_trimmed ? VL_W'(head_slot.elem) : head.csr_after.vl;
-    if (head.kind == KIND_TRAP) begin
-      resp_o.cause  = CAUSE_ILLEGAL_INSN;
-      resp_o.tval   = XLEN'(head.insn);
-      resp_o.vstart = head.csr_after.vstart;
-    end else if (head_mem && head_trap) begin
-      resp_o.cause  = head_slot.cause;
-      resp_o.tval   = head_slot.tval;
-      resp_o.vstart = VSTART_W'(head_slot.elem);
-    end
-    if (head_compute) begin
-      resp_o.fflags = head_slot.fflags;
-      resp_o.vxsat  = head_slot.vxsat;
-      resp_o.scalar = head_slot.scalar;
-    end else if (head.kind == KIND_LOCAL) begin
-      resp_o.scalar = head.result;
+    if (resp_valid_o) begin
+      resp_o.tag = head.tag;
+      resp_o.trap = head_trap;
+      resp_o.vl = head_trimmed ? VL_W'(head_slot.elem) : head.csr_after.vl;
+      if (head.kind == KIND_TRAP) begin
+        resp_o.cause  = CAUSE_ILLEGAL_INSN;
+        resp_o.tval   = XLEN'(head.insn);
+        resp_o.vstart = head.csr_after.vstart;
+      end else if (head_mem && head_trap) begin
+        resp_o.cause  = head_slot.cause;
+        resp_o.tval   = head_slot.tval;
+        resp_o.vstart = VSTART_W'(head_slot.elem);
+      end
+      if (head_compute) begin
+        resp_o.fflags = head_slot.fflags;
+        resp_o.vxsat  = head_slot.vxsat;
+        resp_o.scalar = head_slot.scalar;
+      end else if (head.kind == KIND_LOCAL) begin
+        resp_o.scalar = head.result;
+      end
     end
   end
 
