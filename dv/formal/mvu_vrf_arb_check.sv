@@ -17,16 +17,30 @@ module mvu_vrf_read_arb_check
   input logic [  NUM_SLOTS-1:0] slot_older_i[NUM_SLOTS],
   input logic [     SLOT_W-1:0] slot_i      [   NUM_RQ],
   input logic [   NumOpnds-1:0] need_i      [   NUM_RQ],
-  input logic [     NUM_RQ-1:0] room_i,
-  input logic [     NUM_RQ-1:0] yield_i,
+  input logic [   NumOpnds-1:0] yield_i     [   NUM_RQ],
   input logic [GROUP_IDX_W-1:0] group_i     [   NUM_RQ][NumOpnds],
   input logic [   NumOpnds-1:0] grant_o     [   NUM_RQ],
   input logic [  NUM_BANKS-1:0] rd_en_o,
   input logic [BANK_ADDR_W-1:0] rd_addr_o   [NUM_BANKS]
 );
 
-  function automatic logic beats(input int unsigned q, input int unsigned r);
-    if (yield_i[r] != yield_i[q]) return yield_i[r];
+  // A requester yields on a bank when any operand it needs there yields
+  logic [NUM_RQ-1:0] yields[NUM_BANKS];
+
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      yields[bank] = '0;
+      for (int rq = 0; rq < NUM_RQ; rq++) begin
+        for (int opnd = 0; opnd < NumOpnds; opnd++) begin
+          yields[bank][rq] |= need_i[rq][opnd] && yield_i[rq][opnd] &&
+              bank_of(group_i[rq][opnd]) == BANK_IDX_W'(bank);
+        end
+      end
+    end
+  end
+
+  function automatic logic beats(input int unsigned bank, input int unsigned q, input int unsigned r);
+    if (yields[bank][r] != yields[bank][q]) return yields[bank][r];
     if (slot_i[q] != slot_i[r]) return slot_older_i[slot_i[r]][slot_i[q]];
     return q < r;
   endfunction
@@ -52,7 +66,7 @@ module mvu_vrf_read_arb_check
       for (int rq = 0; rq < NUM_RQ; rq++) begin
         for (int opnd = 0; opnd < NumOpnds; opnd++) begin
           if (bank_of(group_i[rq][opnd]) == BANK_IDX_W'(bank)) begin
-            bids[bank][rq] |= need_i[rq][opnd] && room_i[rq];
+            bids[bank][rq] |= need_i[rq][opnd];
             if (grant_o[rq][opnd]) begin
               granted[bank][rq] = 1'b1;
               group_split[bank] |= read_seen && group_i[rq][opnd] != read_group;
@@ -70,7 +84,7 @@ module mvu_vrf_read_arb_check
       for (int rq = 0; rq < NUM_RQ; rq++) begin
         unbeaten[bank][rq] = bids[bank][rq];
         for (int other = 0; other < NUM_RQ; other++) begin
-          if (other != rq && bids[bank][other] && beats(other, rq)) begin
+          if (other != rq && bids[bank][other] && beats(bank, other, rq)) begin
             unbeaten[bank][rq] = 1'b0;
             if (granted[bank][rq]) passed_over[bank] = 1'b1;
           end
@@ -88,7 +102,7 @@ module mvu_vrf_read_arb_check
 
   always_comb begin
     for (int rq = 0; rq < NUM_RQ; rq++) begin
-      unasked[rq] = (grant_o[rq] & ~need_i[rq]) != '0 || (grant_o[rq] != '0 && !room_i[rq]);
+      unasked[rq] = (grant_o[rq] & ~need_i[rq]) != '0;
     end
   end
 
@@ -106,7 +120,7 @@ module mvu_vrf_read_arb_check
   always_comb begin
     age_order_broken = 1'b0;
     for (int rq = 0; rq < NUM_RQ; rq++) begin
-      bidding[rq] = room_i[rq] && need_i[rq] != '0;
+      bidding[rq] = need_i[rq] != '0;
     end
     for (int q = 0; q < NUM_RQ; q++) begin
       for (int r = 0; r < NUM_RQ; r++) begin
@@ -125,7 +139,24 @@ module mvu_vrf_read_arb_check
 
   `MVU_ASSUME(ReadAgesOrdered, 1'b1, !age_order_broken, clk_i, rst_ni)
 
-  `MVU_WITNESS(ReadYieldLoses, yield_i[RQ_FMA] && bids[0][RQ_FMA] && granted[0] != '0 &&
+  // Each requester asks one group of a bank at a time, as its collector does
+  logic group_mixed;
+
+  always_comb begin
+    group_mixed = 1'b0;
+    for (int rq = 0; rq < NUM_RQ; rq++) begin
+      for (int a = 0; a < NumOpnds; a++) begin
+        for (int b = 0; b < NumOpnds; b++) begin
+          group_mixed |= need_i[rq][a] && need_i[rq][b] &&
+              bank_of(group_i[rq][a]) == bank_of(group_i[rq][b]) && group_i[rq][a] != group_i[rq][b];
+        end
+      end
+    end
+  end
+
+  `MVU_ASSUME(ReadOneGroupPerBank, 1'b1, !group_mixed, clk_i, rst_ni)
+
+  `MVU_WITNESS(ReadYieldLoses, yields[0][RQ_FMA] && bids[0][RQ_FMA] && granted[0] != '0 &&
                !granted[0][RQ_FMA], clk_i, rst_ni)
   `MVU_WITNESS(ReadSharedByTwoOperands, grant_o[RQ_FMA] == 3'b111, clk_i, rst_ni)
 

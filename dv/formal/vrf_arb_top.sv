@@ -7,8 +7,7 @@ module vrf_read_arb_top
     input logic [  NUM_SLOTS-1:0] slot_older[NUM_SLOTS],
     input logic [     SLOT_W-1:0] rq_slot   [NUM_RQ],
     input logic [            2:0] need      [NUM_RQ],
-    input logic [     NUM_RQ-1:0] room,
-    input logic [     NUM_RQ-1:0] yield_bid,
+    input logic [            2:0] yield_bid [NUM_RQ],
     input logic [GROUP_IDX_W-1:0] group     [NUM_RQ][3]
 );
 
@@ -22,7 +21,6 @@ module vrf_read_arb_top
       .slot_older_i(slot_older),
       .slot_i      (rq_slot),
       .need_i      (need),
-      .room_i      (room),
       .yield_i     (yield_bid),
       .group_i     (group),
       .grant_o     (grant),
