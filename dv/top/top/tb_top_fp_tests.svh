@@ -734,8 +734,6 @@
     int codes[7] = '{5, 6, 7, 0, 1, 2, 3};
     prologue();
     fp_areas_reset();
-    env.model.built[int'(UNIT_IMUL)] = 1'b1;
-    env.model.built[int'(UNIT_PERM)] = 1'b1;
     void'(fp_fill(64, FP_TAME));
 
     foreach (sews[s]) begin
