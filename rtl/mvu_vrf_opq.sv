@@ -47,8 +47,21 @@ module mvu_vrf_opq
   output logic [  CopyDataW-1:0] copy_data_o
 );
 
+  // The head entries are the output registers themselves. A head held in a
+  // register of its own would leave the port as an alias of it, and
+  // synthesis puts a buffer on every bit of such a port. A row without
+  // operands leaves the next head unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [DataW-1:0] data_d;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   if (NumRead == 0) begin : g_no_data
+    assign data_d = '0;
     assign data_o = '0;
+  end else begin : g_data
+    always_ff @(posedge clk_i) begin
+      data_o <= data_d;
+    end
   end
 
   for (genvar opnd = 0; opnd < NumOpnds; opnd++) begin : g_opnd
@@ -57,7 +70,8 @@ module mvu_vrf_opq
       localparam int unsigned Offset = (opnd > 0 ? 32'(READS[0]) : 0) +
           (opnd > 1 ? 32'(READS[1]) : 0);
 
-      logic [GROUP_W-1:0] data_q[Depth];
+      logic [GROUP_W-1:0] next  [  Depth];
+      logic [GROUP_W-1:0] tail_q[Depth-1];
       logic [  Depth-1:0] load;
       logic [  Depth-1:0] zero;
       logic [  Depth-1:0] shift;
@@ -67,15 +81,17 @@ module mvu_vrf_opq
       // one-hot
       if (COPY[opnd]) begin : g_copy
         always_comb begin
-          copy_data_o = '0;
-          for (int pos = 0; pos < COPY_SOURCES; pos++) begin
-            copy_data_o |= copy_from_i[opnd][pos] ? data_q[pos] : '0;
+          copy_data_o = copy_from_i[opnd][0] ? data_o[Offset*GROUP_W+:GROUP_W] : '0;
+          for (int pos = 1; pos < COPY_SOURCES; pos++) begin
+            copy_data_o |= copy_from_i[opnd][pos] ? tail_q[pos-1] : '0;
           end
         end
       end
 
       // One-hot selects per position, so each bit takes a single AND-OR. The
-      // top position has nothing above it to take on a pop.
+      // top position has nothing above it to take on a pop. The head is read
+      // straight from the port, because any other name for it would again
+      // make the port an alias.
       always_comb begin
         for (int pos = 0; pos < Depth; pos++) begin
           load[pos]  = fill_i[opnd] && 32'(fill_pos_i[opnd]) == pos;
@@ -83,16 +99,22 @@ module mvu_vrf_opq
           shift[pos] = !load[pos] && !zero[pos] && pop_i && pos + 1 < Depth;
           hold[pos]  = !load[pos] && !zero[pos] && !shift[pos];
         end
-      end
-
-      always_ff @(posedge clk_i) begin
-        for (int pos = 0; pos < Depth; pos++) begin
-          data_q[pos] <= ({GROUP_W{load[pos]}} & fill_data_i[Offset*GROUP_W+:GROUP_W]) |
-              ({GROUP_W{shift[pos]}} & data_q[(pos+1)%Depth]) | ({GROUP_W{hold[pos]}} & data_q[pos]);
+        next[0] = ({GROUP_W{load[0]}} & fill_data_i[Offset*GROUP_W+:GROUP_W]) |
+            ({GROUP_W{shift[0]}} & tail_q[0]) |
+            ({GROUP_W{hold[0]}} & data_o[Offset*GROUP_W+:GROUP_W]);
+        for (int pos = 1; pos < Depth; pos++) begin
+          next[pos] = ({GROUP_W{load[pos]}} & fill_data_i[Offset*GROUP_W+:GROUP_W]) |
+              ({GROUP_W{shift[pos]}} & tail_q[pos%(Depth-1)]) | ({GROUP_W{hold[pos]}} & tail_q[pos-1]);
         end
       end
 
-      assign data_o[Offset*GROUP_W+:GROUP_W] = data_q[0];
+      always_ff @(posedge clk_i) begin
+        for (int pos = 1; pos < Depth; pos++) begin
+          tail_q[pos-1] <= next[pos];
+        end
+      end
+
+      assign data_d[Offset*GROUP_W+:GROUP_W] = next[0];
 
       `MVU_ASSERT(FillInQueue, fill_i[opnd] || clear_i[opnd] |-> 32'(fill_pos_i[opnd]) < Depth,
                   clk_i, rst_ni)
@@ -105,26 +127,36 @@ module mvu_vrf_opq
   end
 
   if (MASK) begin : g_mask
-    logic [MASK_STEP_W-1:0] mask_q[MASK_DEPTH];
+    logic [MASK_STEP_W-1:0] mask_next  [  MASK_DEPTH];
+    logic [MASK_STEP_W-1:0] mask_tail_q[MASK_DEPTH-1];
 
-    always_ff @(posedge clk_i) begin
+    always_comb begin
       for (int pos = 0; pos < MASK_DEPTH; pos++) begin
         if (mask_i && 32'(mask_pos_i) == pos) begin
-          mask_q[pos] <= mask_data_i;
+          mask_next[pos] = mask_data_i;
         end else if (pop_i && pos + 1 < MASK_DEPTH) begin
-          mask_q[pos] <= mask_q[(pos+1)%MASK_DEPTH];
+          mask_next[pos] = mask_tail_q[pos%(MASK_DEPTH-1)];
+        end else if (pos == 0) begin
+          mask_next[pos] = mask_o;
+        end else begin
+          mask_next[pos] = mask_tail_q[(pos+MASK_DEPTH-2)%(MASK_DEPTH-1)];
         end
       end
     end
 
-    assign mask_o = mask_q[0];
+    always_ff @(posedge clk_i) begin
+      mask_o <= mask_next[0];
+      for (int pos = 1; pos < MASK_DEPTH; pos++) begin
+        mask_tail_q[pos-1] <= mask_next[pos];
+      end
+    end
 
     `MVU_ASSERT(MaskInQueue, mask_i |-> 32'(mask_pos_i) < MASK_DEPTH, clk_i, rst_ni)
   end else begin : g_no_mask
     assign mask_o = '0;
   end
 
-  `MVU_ASSERT_INIT(MaskDepthNonZero, MASK_DEPTH > 0)
+  `MVU_ASSERT_INIT(MaskDepthLegal, MASK_DEPTH >= 2)
   `MVU_ASSERT_INIT(OneCopyingOperand, $countones(COPY) <= 1)
 
 endmodule
