@@ -71,21 +71,30 @@ in flight, chained through a group-granular scoreboard.
 
 ## Build and test
 
-The test command is `make check`, which runs `make lint`, then `make elab`
-beside `make test` followed by `make mutants`. It needs Verilator 5.052, slang, Yosys with
-read_slang and Verible on the PATH, the Python packages softfloatpy and spike,
-and the Debian packages gcc-riscv64-unknown-elf and picolibc-riscv64-unknown-elf.
-`.ci/run` installs the packages and runs it.
+The test command is `make check`. It runs `make lint`, then `make elab`,
+`make formal` and `make coverage` side by side, and `make mutants` after the
+coverage run. `make coverage` builds every bench of `dv/tests.list` with
+coverage and runs the list, so its verdicts are those of `make test` and the
+list runs once. Each target prints its wall time and exit status. The check
+needs Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with
+bitwuzla and Verible on the PATH, the Python packages softfloatpy and spike,
+and the Debian packages gcc-riscv64-unknown-elf and
+picolibc-riscv64-unknown-elf. `.ci/run` installs the packages and runs it.
 
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the shipped build (`rtl/mvu_top.f`); waivers are in `rtl/lint.vlt`, each with its reason |
-| `make elab` | Yosys reads the whole design as synthesis does and fails on a latch, a combinational loop, an undriven bit or a multiply driven net, also after the coarse synthesis passes |
+| `make elab` | Yosys reads the whole design as synthesis does and fails on a latch, a combinational loop, an undriven bit or a multiply driven net, also after the coarse passes and on the flattened design |
 | `make test` | every line of `dv/tests.list`; prints `N passed, N failed` |
+| `make coverage` | `make test` built with line, branch and user coverage; fails below 90% lines or branches per unit or for the block, on an unreached cover point or on a failing test (exclusions in `dv/coverage_exclude.txt`) |
+| `make formal` | SymbiYosys proofs of the FIFO, the retire table, the sequencer's scoreboard and pre-pass rule, the register file's arbiters and the load path's read ids and reorder buffer; `FORMAL_FULL=1` adds the sequencer at full size |
 | `make mutants` | planted faults of the units in `dv/mutants/ci_units` against their tests |
 | `make fpvec` | the FP acceptance run through the FMA, FP divide and reduction adder testbenches, `FPVEC_COUNT` sets per operation, format and rounding mode (one million by default), outside CI |
+| `make long` | each random top-level test once for `LONG_CYCLES` cycles (200,000 by default), outside CI |
 | `make synth`, `make synth-<unit>` | ORFS synthesis and timing on ASAP7 of the whole design or of one unit alone, with cells per unit and each unit's largest parts, outside CI |
-| `make model` | the Murphi protocol models (outside CI) |
+| `make pnr`, `make pnr-table` | ORFS layout of every unit (large units by lane or engine module) and the table of its results, outside CI |
+| `make netlist-test`, `make netlist-reset` | the `make synth` netlist of `mvu_top` running `top/top smoke 1` in Verilator, and leaving reset from unknown state in Icarus with every control output known, outside CI |
+| `make model` | the Murphi protocol models, outside CI |
 
 CI runs fixed-seed samples of the FP vectors instead of `make fpvec`: 2,000
 sets per FMA operation, format and rounding mode (`unit/fma vectors`), 100 per
@@ -93,8 +102,8 @@ FP divide combination (`unit/fdiv vectors`), 2,000 per reduction adder
 combination (`unit/perm_fadd vectors`) and 2,000 per combination of the
 reference model's own FP arithmetic (`unit/ref/ref_fp sample`).
 
-Test inputs the team writes are in `dv/tests/cases/`, and tests that fail on
-the current design stay in the suite and are listed in
+Test inputs the team writes are in `dv/tests/cases/`. Tests and coverage
+points that fail on the current design stay in the suite and are listed in
 `dv/known_failures.txt`. The specification is in `doc/` (reStructuredText),
 the register header for software in `sw/mvu_csr.h`.
 
