@@ -59,7 +59,7 @@ is a folder under ``dv`` (for example ``unit/issue`` or ``top/top``) holding
 for the build folder. The runner (``dv/run_tests.sh``) builds each bench
 once with Verilator (``--binary --timing --assert``), runs the lines in
 parallel with ``+test``, ``+seed``, ``+verilator+seed`` set to the same seed
-and ``+verilator+rand+reset+2``, and stops a run after 600 seconds. A line
+and ``+verilator+rand+reset+2``, and stops a run after 300 seconds (``TIMEOUT``). A line
 passes when the binary exits with 0, prints ``TEST PASSED`` and prints no
 ``TEST FAILED`` and no ``%Error``.
 
@@ -465,6 +465,12 @@ verdicts as in ``make test``, known failures included, so CI runs
 ``make check`` starts the mutants after it even when a coverage figure is
 missed, and fails at the end. ``COV_LIST`` names another list, and
 ``dv/coverage.py --report-only`` reads the data of the last run again.
+
+A cover point or unit figure that misses its target and has no fix yet is
+listed in ``dv/known_failures.txt`` as ``coverage <point>`` (or
+``coverage <unit>``) with its reason. The report prints it as a known issue
+and it does not fail the target, and a listed miss that is met again is
+noted, as the test runner does for tests.
 
 Only ``rtl/*.sv`` is counted for lines and branches. The testbench code is
 built without line coverage, which keeps the top-level bench small, but its

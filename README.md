@@ -111,120 +111,167 @@ the register header for software in `sw/mvu_csr.h`.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| copy bandwidth, vle64/vse64 at LMUL 8, 40-cycle memory, unit testbench | 80% of 32 B/cycle per channel | read 86.6%, write 86.1% | `make test` (`unit/lsu bandwidth 1`) |
+| copy bandwidth, vle64/vse64 at LMUL 8, 40-cycle memory, unit testbench | 80% of 32 B/cycle per channel | read 85.7%, write 85.2% | `make test` (`unit/lsu bandwidth 1`) |
 | copy bandwidth, same kernel at the top level | 80% of 32 B/cycle per channel | read 87.9%, write 87.9% | `make test` (`top/top copy_bw 1`) |
 | chaining, producer's first write to consumer's first read, at the ports | 3 cycles | 3 cycles | `make test` (`top/top chain_latency 1`) |
-| chaining inside the block, first `wr_done` of a group to its first approved read | 3 cycles | 1 cycle (ALU to ALU, load to ALU), 2 cycles (ALU to store at LMUL 8) | `make test` (`top/top chain_latency 1`) |
-| page fault, TLB response to trap response | 64 cycles | 2 cycles, 1 cycle behind older work (91 from the TLB response there) | `make test` (`top/top fault_latency 1`) |
-| FMA rate, register-blocked `vfmacc.vf` kernel, conflict-free register pairs | 90% of peak, FP64 and FP32 | 100%, 100% | `make test` (`top/top fp_rate64_free 1`, `fp_rate32_free 1`) |
-| FMA rate, same kernel on the LMUL 4 pairs v0/v12 and v4/v8, which share banks | 90% of peak | 85.7%, 85.7% (known issue) | `make test` (`top/top fp_rate64 1`, `fp_rate32 1`) |
+| chaining inside the block, first `wr_done` of a group to its first approved read | 3 cycles | 1 cycle (ALU to ALU, load to ALU), 3 cycles (ALU to store at LMUL 8) | `make test` (`top/top chain_latency 1`) |
+| chaining of reductions and slide-ups on a producer, first write to first read | 3 cycles | 1 cycle (vadd to vredsum, vfadd to vfredosum and vfredusum, vadd to vslideup, LMUL 8) | `make test` (`top/top perm_chain_latency 1`) |
+| page fault, TLB response to trap response | 64 cycles | 2 cycles, 1 cycle behind older work (90 from the TLB response there) | `make test` (`top/top fault_latency 1`) |
+| FMA rate, register-blocked `vfmacc.vf` kernel with vs2 in v0/v4 and accumulators v8 to v28 at LMUL 4 | 90% of peak, FP64 and FP32 | 96.0%, 96.0% | `make test` (`top/top fp_rate64 1`, `fp_rate32 1`) |
+| FMA rate, same kernel on conflict-free register pairs | 90% of peak | 100%, 100% | `make test` (`top/top fp_rate64_free 1`, `fp_rate32_free 1`) |
+| FMA rate on every vs2/accumulator pairing at LMUL 4, FP64 and FP32 | 90% of peak | 94.1% on the 8 pairings that share a bank, 100% on the other 48 | `make test` (`top/top fp_pairs64_m4 1`, `fp_pairs32_m4 1`) |
+| FMA rate on every vs2/accumulator pairing at LMUL 2, FP64 and FP32 | 90% of peak | 100% on all 240 | `make test` (`top/top fp_pairs64_m2 1`, `fp_pairs32_m2 1`) |
+| strided and indexed element requests per cycle while the bus accepts them, fixed 20-cycle memory | 1 per cycle | 1.00 (vlse64, vluxei64, vsse64, vsuxei64, vlse16) | `make test` (`top/top mem_rate 1`) |
 | FMA results and flags per element against softfloat (CI sample) | no mismatch | 0 mismatches in 540,000 sets, 69% special | `make test` (`unit/fma vectors 1` to `4`) |
 | FP divide unit results and flags per element against softfloat (CI sample) | no mismatch | 0 mismatches in 25,800 sets, 38% special | `make test` (`unit/fdiv vectors 1`) |
 | reference-model FP arithmetic against softfloat (CI sample) | no mismatch | 0 mismatches in 906,000 sets | `make test` (`unit/ref/ref_fp sample 1`) |
 | reduction FP adder results and flags against softfloat (CI sample) | no mismatch | 0 mismatches in 110,000 sets, 58% special | `make test` (`unit/perm_fadd vectors 1`) |
-| strided and indexed element requests per cycle while the bus accepts them, fixed 20-cycle memory | 1 per cycle | 1.00 (vsse64, vlse16), 0.98 (vsuxei64), 0.78 (vlse64, vluxei64, known issue) | `make test` (`top/top mem_rate 1`) |
-| chaining of reductions and slide-ups on a producer, first write to first read | 3 cycles | 1 cycle (vadd to vredsum, vfadd to vfredosum and vfredusum, vadd to vslideup, LMUL 8) | `make test` (`top/top perm_chain_latency 1`) |
 | FMA acceptance run, one million sets per operation, format and rounding mode (design-review row R13) | no mismatch, at least 30% special | 0 mismatches in 270,000,000 sets over 270 combinations, 69% special (at least 47% in each) | `make fpvec` with `FPVEC_BENCHES=fma` |
-| reduction FP adder, acceptance run at 20,000 sets per combination | no mismatch | 0 mismatches in 1,100,000 sets, 58% special | `make fpvec` with `FPVEC_COUNT=20000 FPVEC_BENCHES=perm_fadd` |
+| reduction FP adder acceptance run, one million sets per combination | no mismatch, at least 30% special | 0 mismatches in 55,000,000 sets over 55 combinations, 57.7% special (at least 54.5% in each) | `make fpvec` with `FPVEC_BENCHES=perm_fadd` |
+| FP divide unit acceptance run, one million sets per combination | no mismatch, at least 30% special | not run in full (see known issues) | `make fpvec` with `FPVEC_BENCHES=fdiv` |
+| line and branch coverage of the RTL over the test list | 90% per unit and for the block | block 99.8% lines, 99.6% branches; lowest unit `mvu_vrf` 96.5% lines, 94.7% branches | `make coverage` |
+| cover points (cover properties and covergroup bins) | every point reached | 53 of 55 properties (2 known issues), 218 of 218 bins | `make coverage` |
+| formal proofs | every task proved | 14 of 14 (2 full-size tasks run only with `FORMAL_FULL=1`) | `make formal` |
+| protocol models on the registered kill, commit and pre-pass rules | no counterexample | none (message model 106,674 states, memory-path model 57,532 states); each of the six decision variants gives its expected counterexample | `make model` |
+| mutants M02 and M09, equivalence with the design | proved equivalent or killed | both proved equivalent on this RTL (995 and 33 partitions) | `dv/mutants/prove.sh` |
+| top-level testbench speed | none | 21,651 cycles in 4.7 s of CPU (about 4,600 cycles per CPU-second) | `make test` (`top/top random 1`) |
+| long random runs, 200,000 cycles each | no failure | `random`, `random_fault`, `random_units`, `random_units_fault`, `random_illegal` and `random_perm` passed, 206,711 to 222,944 cycles and 10,657 to 16,752 instructions each; `random_mem` failed at 430,657 cycles (known issue) | `make long` |
+| CI, `.ci/run` on a clean clone, 8 cores | 30 minutes | 1,735 s on a machine shared with other runs (lint 98 s, then elab 383 s, formal 131 s and coverage 1,150 s side by side, then mutants 482 s) | `.ci/run` |
+
+All figures in this table except the acceptance runs, the long runs and CI
+were measured on this build's RTL. The reduction adder's acceptance run was
+made on the previous build, whose adder RTL is the same.
+
+### Area and timing
 
 Synthesis of each unit alone at 400 MHz (2.5 ns) at the slow corner, from
-`make synth-<unit>` with the register-file macros. The plan gives the whole
-block about 250,000 cells.
+`make synth-<unit>` with the register-file macros, beside the cell budget
+that the specification gives each unit. A unit more than a tenth past its
+budget is redesigned.
 
-| unit | cells | worst setup slack | plan |
+| unit | cells | budget | worst setup slack |
 |---|---|---|---|
-| `mvu_issue` | 33,223 | +660 ps | |
-| `mvu_seq` | 51,424 | +934 ps | |
-| `mvu_vrf` | 95,805 | +587 ps | under 100,000 |
-| `mvu_ialu` | 47,585 | +254 ps | |
-| `mvu_imul` | 131,733 | +267 ps | about 50,000 |
-| `mvu_fma` | 152,760 | +533 ps | about 60,000 |
-| `mvu_fdiv` | 101,361 | +868 ps | about 40,000 |
-| `mvu_lsu_addr` | 37,763 | +457 ps | |
-| `mvu_lsu_data` | 62,007 | +401 ps | under 60,000 (known issue) |
-| `mvu_perm` | 68,216 | -77 ps (known issue) | |
-| `mvu_perm_red` (in `mvu_perm`) | 25,475 | +648 ps | |
-| `mvu_perm_move` (in `mvu_perm`) | 24,466 | +121 ps | |
-| `mvu_perm_mask` (in `mvu_perm`) | 16,757 | +118 ps | |
+| `mvu_issue` | 32,904 | 35,000 | +631 ps |
+| `mvu_seq` | 51,424 | 55,000 | +934 ps |
+| `mvu_vrf` | 106,186 | 100,000 | +520 ps |
+| `mvu_ialu` | 47,585 | 50,000 | +254 ps |
+| `mvu_imul` | 131,733 | 135,000 | +267 ps |
+| `mvu_fma` | 152,760 | 155,000 | +533 ps |
+| `mvu_fdiv` | 101,361 | 105,000 | +868 ps |
+| `mvu_perm` | 70,752 | 70,000 | +61 ps |
+| `mvu_lsu_addr` | 37,763 | 40,000 | +457 ps |
+| `mvu_lsu_data` | 66,443 | 65,000 | +527 ps |
 
-The `mvu_imul` row was measured one step before the RTL of this build, before
-its last Booth-row change (that lane alone measured 23,052 cells, +976 ps).
-The `mvu_fma` row was measured on this build's RTL before one unused
-assignment was removed. The memory-unit rows were measured on their final
-RTL from the designer's file list, before integration. `make synth` of the
-whole design was started on the previous build's RTL and had not finished
-when this build was cut.
+The `mvu_imul` row was measured one step before this RTL, before its last
+Booth-row change (that lane alone measured 23,052 cells, +976 ps), and the
+`mvu_fma` row before one unused assignment was removed. The other rows were
+measured on the RTL of this build, apart from the removal of two unused
+package constants.
+
+`make synth` of the whole of `mvu_top` was run on the RTL of this build
+before the register file's operand copy and queue-head changes and the
+retire table's response gating. It gives 798,929 cells and a worst setup
+slack of +65 ps at the slow corner (in `mvu_ialu`), no failing endpoint among 69,837. The worst path that
+crosses a unit boundary starts at a register of `mvu_seq` and ends in
+`mvu_vrf` with +125 ps. Cells per unit there: `mvu_fma` 153,103, `mvu_imul`
+128,214, `mvu_vrf` 108,044, `mvu_fdiv` 103,493, `mvu_perm` 69,179,
+`mvu_lsu_data` 66,186, `mvu_seq` 50,851, `mvu_ialu` 48,177, `mvu_lsu_addr`
+38,050, `mvu_issue` 33,308, top level 324.
+The largest parts are the lanes of the FMA (143,495), the FP divide unit
+(91,853), the multiplier (92,439, with its divider 17,539) and the integer
+ALU (35,684), the register file's operand collectors (85,803), the
+sequencer's scoreboard (38,378), the memory units' own control (25,596 in
+`mvu_lsu_data`, 16,687 in `mvu_lsu_addr`) and their read stage (17,433) and
+walker (18,965), and the permutation unit's three engines (24,559, 24,543
+and 19,412).
+
+The netlist of that run left reset from unknown state in Icarus with every
+valid, ready, interrupt and idle output known and at its reset value, but
+with `resp_o` unknown while no response was offered (`make netlist-reset`).
+The retire table now drives the payload only with a response, and the same
+testbench generator on the netlist of `mvu_issue` alone then passes; the
+whole design has not been synthesized again since.
 
 ## Known issues
 
 Each line is a known gap of this build and its reason.
 
-- 64-bit strided and indexed loads issue 0.78 element reads per cycle against
-  one (`top/top mem_rate 1`). A load run leaves the issue ring only once its
-  write-permission request (`RQ_LDW`) is taken, and the register file holds
-  three of those per requester. Letting the permission follow the run ring
-  moved the limit to the 32-run merge ring.
-- Unit-stride segment accesses move one field element per run instead of full
-  beats, so a segment store writes one burst per field element.
-- `mvu_lsu_data` is 62,007 cells against under 60,000
-  (`make synth-mvu_lsu_data`) since the strided, indexed and segment accesses
-  were added; its load path (38,285 cells, 17,583 of them in the read stage)
-  dominates.
-- `top/top mem_segment 1`, `spike 10`, `random_mem 1` and `random_mem 2` take
-  longer than the test runner's 300-second limit, because the top-level
-  testbench is built at `-O0` and simulates under a thousand cycles per
-  second. Run without the limit, `mem_segment 1` passes in 309 s and
-  `spike 10` in 457 s. No run of `random_mem 1` or `2` has reached a verdict
-  since the fix of an `RQ_LPX` request that stayed presented after its slot
-  was released, which the unit cases (`unit/lsu modes_fault`,
-  `modes_random`, `strided 3`) now pass.
-- `top/top mem_reset 1` fails its own check that a reset landed while
-  translations of a `vlseg4e32` were outstanding. It passed before the
-  address unit's step stage was registered, which starts a new instruction
-  one cycle later, so the test's reset timing needs to follow; no design
-  fault is known behind it.
-- The arithmetic units are far over their share of the planned area: `mvu_fma`
-  152,760 cells against about 60,000, `mvu_imul` 131,733 against about
-  50,000 and `mvu_fdiv` 101,361 against about 40,000 (`make synth-<unit>`).
-  Each had two redesigns for area, and the figures are their best. Four
-  full-rate 64 x 64 multiplier arrays cannot fit 50,000 cells with this
-  flow. In the FP divide unit a single splittable datapath per lane came out
-  the same size as four element slices, because every element keeps its own
-  decode, special cases, estimate and rounding. One group per cycle at FP16
-  needs 16 element pipelines (about 52,000 cells with the estimate tables)
-  and the four per-lane digit-recurrence iterators take about 30,000, so 40,000
-  would need a lower rate or iterators shared between lanes.
-- The permutation unit's engines are larger than their work should need: the
-  reduction engine 25,475 cells (four 73-bit adders in the integer ALU, the
-  accumulator and beat registers), the move engine 24,466 and the mask
-  engine 16,757 (a 256-bit popcount, the viota prefix and the 256-bit lookup
-  per step). As a whole `mvu_perm` is 68,216 cells and misses 400 MHz by
-  77 ps on 9 endpoints, from the operand input through the mask engine's
-  step logic into its write register (`make synth-mvu_perm`), although the
-  mask engine alone meets it with +118 ps.
-- `top/top fp_rate64 1` and `fp_rate32 1` reach 85.7% of peak FMA rate
-  against 90%, because their kernel reads register pairs that the bank hash
-  puts in one bank at LMUL 4 (v0/v12 and v4/v8, listed in the
-  specification). The same kernel on conflict-free pairs reaches 100%.
-- The FP acceptance run (`make fpvec`) has not been run at one million sets
-  per combination for the FP divide and reduction adder lines (20,000 each,
-  no mismatch). CI runs the samples above.
-- `mvu_lsu_data` deadlocks `unit/lsu flush_busy 6` and `top/top ff 1` when
-  its load run ring is cut from 8 to 4 entries; the cause is not found, and
-  the ring stays at 8.
+- `top/top random_mem` fails at seeds 1, 2, 3, 4, 6, 7 and 8: an ordered
+  indexed load (`vloxei8.v` or `vloxei16.v`) never responds. The core model
+  of that test kills for an interrupt about once every 333 cycles and
+  reissues the load each time. The load reads one element per memory round
+  trip of 20 to 200 cycles and counts as committed only at its first
+  register write, so it is flushed by every kill before it commits. The
+  specification gives no forward-progress rule under kills. Seed 5 passes,
+  and in a scratch copy of the test with 3 kills in 10,000 cycles every seed
+  passed.
+- Unit-stride segment accesses move one field element per run instead of
+  full beats (`unit/lsu segment_beats 1`): `vsseg4e32` writes 64 single-beat
+  bursts for 8 lines and `vlseg4e32` makes 64 register writes for 8 groups.
+- Two cover points are not reached by any test (`make coverage`, listed in
+  `dv/known_failures.txt`): a trap that blocks responses with more than one
+  entry behind it in the `unit/issue` bench (the proof's cover task reaches
+  it), and a reset while a response is offered and not taken at the top
+  level.
+- `mvu_vrf` is 106,186 cells, 6.2% past its budget of 100,000
+  (`make synth-mvu_vrf`). About 3,000 of them are buffers on operand fields
+  that are constant zero because a requester never reads that operand, which
+  the unit's ports force on it. `mvu_lsu_data` is 66,443 cells, 2.2% past
+  65,000 and past the 60,000 that its area fix once aimed at, and `mvu_perm`
+  is 70,752, 1.1% past 70,000.
+- `mvu_perm` meets 400 MHz alone with only +61 ps, on the path from the
+  operand input into the move engine's pack register (`make synth-mvu_perm`).
+- `make synth` of the whole design was run on earlier RTL (see above) and not
+  again on this build. On its netlist `make netlist-reset` failed on `resp_o`,
+  which is fixed in the RTL but not rerun on a whole-design netlist.
+- `make pnr` has not completed on any unit. The first run, `mvu_perm_mask`
+  (19,287 cells), was stopped after about 95 minutes of detailed routing at
+  1,190 router DRC violations after its third iteration, with +97.6 ps setup
+  and +39.2 ps hold slack after global routing. `mvu_seq` (51,424 cells) has
+  no lane or engine module to lay out on its own and no depth to reduce, so
+  its layout stops at the cell check. In this OpenROAD version
+  `find_timing_paths` in `syn/report.tcl` appears to ignore `-corner`, so
+  the per-path tables of the reports may mix corners (read in its argument
+  parsing, not tested).
+- The FP divide unit's acceptance run at one million sets per operation,
+  format and rounding mode (`make fpvec` with `FPVEC_BENCHES=fdiv`) had not
+  finished when this build was cut: 563 of its 1,032 shards had passed,
+  140,750,000 sets with no mismatch and 36.5% special, and the other
+  combinations were not run. CI runs 100 sets per combination.
+- `make netlist-test` (the whole-design netlist running `top/top smoke 1` in
+  Verilator) had not finished building when this build was cut, so it has
+  no result.
+- The formal proofs leave out the drain of the load path's reorder buffer
+  into register writes, the store side and the ordering between loads and
+  stores. The arbiters' grant is proved only against the bids that beat a
+  request, because oldest-first order lets a younger slot wait without
+  bound. The pre-pass rule is proved for compute writes only, since memory
+  writes are not gated by `mvu_seq`. The sequencer and the load path's read
+  side are proved at reduced size in CI (full-size sequencer with
+  `make formal FORMAL_FULL=1`).
+- `make elab` checks after `opt` and `memory -nomap` only. A driver that
+  `fsm`, `wreduce`, `peepopt`, `alumacc` or `share` would strip is seen by
+  synthesis, not by `make elab`.
+- Coverage counts a point reached before reset, with random initial values,
+  as covered. The exclusion of the `default` arm of `mvu_vrf_write_arb`
+  claims it unreachable, yet `top/top ialu 2` and `ldst 2` reach it, most
+  likely in that way. The exclusion of arms that end in `return` removes 109
+  points that Verilator cannot count.
+- Chaining from the ALU to a store at LMUL 8 takes 3 cycles inside the
+  block, at its target with no margin (2 before the register file's operand
+  read-ahead); the cause is not analysed.
+- `top/top random_mem 4` and `perm_fred_nan 1` need about 160 to 260 seconds
+  on a loaded machine, close to the runner's 300-second limit.
+- `top/top mem_reset 1` passes, but its reset points follow the observed
+  TLB and bus handshakes of one access, so a timing change elsewhere can
+  move them off the state the test means to reach.
 - A load may wait longer than it needs behind completed stores, because
   completed stores are kept as two byte spans.
 - An instruction with vl 0 can complete in the ALU and the FP divide unit
   before older instructions of the same unit.
-- `make pnr` has not completed on any unit, and `make synth` of the whole
-  design has not completed.
-- Mutants M02 and M09 were proved equivalent with eqy outside CI on earlier
-  RTL, and the proofs have not been rerun.
-- The Murphi protocol models were written when `kill_i` acted directly and
-  have not been run again since the kill was registered.
-- The coverage and formal targets are not in CI yet.
-- CI takes far longer than the 10-minute aim (the last landed run took 42 minutes). `make elab` runs
-  beside the tests, but it still takes about 20 minutes on an idle machine,
-  most of it in the FSM and memory passes of the coarse synthesis. Each
-  top-level test simulates only a few hundred cycles per second at `-O0`, so
-  the longest memory tests take several minutes.
+- The protocol models take a TLB request in the step that raises it. The
+  specification allows a flushed pre-pass to withdraw its request, which the
+  RTL never does and the models do not cover.
+- CI took 1,735 seconds in its last run, inside the 30-minute limit but with
+  little margin on a machine shared with other runs. The coverage run of the
+  test list is its longest part.
