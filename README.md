@@ -128,7 +128,7 @@ the register header for software in `sw/mvu_csr.h`.
 | reduction FP adder results and flags against softfloat (CI sample) | no mismatch | 0 mismatches in 110,000 sets, 58% special | `make test` (`unit/perm_fadd vectors 1`) |
 | FMA acceptance run, one million sets per operation, format and rounding mode (design-review row R13) | no mismatch, at least 30% special | 0 mismatches in 270,000,000 sets over 270 combinations, 69% special (at least 47% in each) | `make fpvec` with `FPVEC_BENCHES=fma` |
 | reduction FP adder acceptance run, one million sets per combination | no mismatch, at least 30% special | 0 mismatches in 55,000,000 sets over 55 combinations, 57.7% special (at least 54.5% in each) | `make fpvec` with `FPVEC_BENCHES=perm_fadd` |
-| FP divide unit acceptance run, one million sets per combination | no mismatch, at least 30% special | not run in full (see known issues) | `make fpvec` with `FPVEC_BENCHES=fdiv` |
+| FP divide unit acceptance run, one million sets per operation, format and rounding mode | no mismatch, at least 30% special | 0 mismatches in 258,000,000 sets over 258 combinations, 36.0% special (at least 35.0% in each) | `make fpvec` with `FPVEC_BENCHES=fdiv` |
 | line and branch coverage of the RTL over the test list | 90% per unit and for the block | block 99.8% lines, 99.6% branches; lowest unit `mvu_vrf` 96.5% lines, 94.7% branches | `make coverage` |
 | cover points (cover properties and covergroup bins) | every point reached | 53 of 55 properties (2 known issues), 218 of 218 bins | `make coverage` |
 | formal proofs | every task proved | 14 of 14 (2 full-size tasks run only with `FORMAL_FULL=1`) | `make formal` |
@@ -136,11 +136,12 @@ the register header for software in `sw/mvu_csr.h`.
 | mutants M02 and M09, equivalence with the design | proved equivalent or killed | both proved equivalent on this RTL (995 and 33 partitions) | `dv/mutants/prove.sh` |
 | top-level testbench speed | none | 21,651 cycles in 4.7 s of CPU (about 4,600 cycles per CPU-second) | `make test` (`top/top random 1`) |
 | long random runs, 200,000 cycles each | no failure | `random`, `random_fault`, `random_units`, `random_units_fault`, `random_illegal` and `random_perm` passed, 206,711 to 222,944 cycles and 10,657 to 16,752 instructions each; `random_mem` failed at 430,657 cycles (known issue) | `make long` |
-| CI, `.ci/run` on a clean clone, 8 cores | 30 minutes | 1,735 s on a machine shared with other runs (lint 98 s, then elab 383 s, formal 131 s and coverage 1,150 s side by side, then mutants 482 s) | `.ci/run` |
+| CI, `.ci/run` on a clean clone, 8 cores | 30 minutes | 1,492 s on a machine shared with other runs (lint 79 s, then elab 290 s, formal 82 s and coverage 986 s side by side, then mutants 423 s) | `.ci/run` |
 
 All figures in this table except the acceptance runs, the long runs and CI
-were measured on this build's RTL. The reduction adder's acceptance run was
-made on the previous build, whose adder RTL is the same.
+were measured on this build's RTL. The FP divide unit's and the reduction
+adder's acceptance runs were made on the previous build, whose RTL of those
+units is the same.
 
 ### Area and timing
 
@@ -233,11 +234,6 @@ Each line is a known gap of this build and its reason.
   `find_timing_paths` in `syn/report.tcl` appears to ignore `-corner`, so
   the per-path tables of the reports may mix corners (read in its argument
   parsing, not tested).
-- The FP divide unit's acceptance run at one million sets per operation,
-  format and rounding mode (`make fpvec` with `FPVEC_BENCHES=fdiv`) had not
-  finished when this build was cut: 563 of its 1,032 shards had passed,
-  140,750,000 sets with no mismatch and 36.5% special, and the other
-  combinations were not run. CI runs 100 sets per combination.
 - `make netlist-test` (the whole-design netlist running `top/top smoke 1` in
   Verilator) had not finished building when this build was cut, so it has
   no result.
@@ -272,6 +268,6 @@ Each line is a known gap of this build and its reason.
 - The protocol models take a TLB request in the step that raises it. The
   specification allows a flushed pre-pass to withdraw its request, which the
   RTL never does and the models do not cover.
-- CI took 1,735 seconds in its last run, inside the 30-minute limit but with
+- CI took 1,492 seconds in its last run, inside the 30-minute limit but with
   little margin on a machine shared with other runs. The coverage run of the
   test list is its longest part.
