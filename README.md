@@ -268,6 +268,7 @@ Each line is a known gap of this build and its reason.
 - The protocol models take a TLB request in the step that raises it. The
   specification allows a flushed pre-pass to withdraw its request, which the
   RTL never does and the models do not cover.
-- CI took 1,492 seconds in its last run, inside the 30-minute limit but with
-  little margin on a machine shared with other runs. The coverage run of the
+- CI took 1,492 seconds in its last run, inside the 30-minute limit but well
+  past the aim of about ten minutes, and with little margin on a machine
+  shared with other runs. The coverage run of the
   test list is its longest part.
