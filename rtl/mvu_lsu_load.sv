@@ -201,6 +201,7 @@ module mvu_lsu_load
   entry_t rob_write_entry;
   logic [GROUP_W-1:0] rob_write_data;
   logic read_idle;
+  entry_t move_entry;
 
   mvu_lsu_load_read #(
       .ROB_DEPTH  (ROB_DEPTH),
@@ -226,6 +227,10 @@ module mvu_lsu_load
       .reuse_entry_o    (reuse_entry),
       .entry_live_i     (entry_live),
       .entry_older_i    (lq_older_q),
+      .entry_moved_i    (lq_moved_q),
+      .move_req_o       (move_req_o),
+      .move_entry_o     (move_entry),
+      .move_grant_i     (move_grant_i),
       .st_busy_i        (st_busy_i),
       .st_low_i         (st_low_i),
       .st_high_i        (st_high_i),
@@ -333,7 +338,7 @@ module mvu_lsu_load
       ((perm_issue || perm_repeat) && perm_group == perm_item.last_group));
 
   // Register file writes
-  logic write_live, write_stale_opnd, write_go, write_needs_move;
+  logic write_live, write_stale_opnd, write_go;
   logic wr_valid_q;
   wr_req_t wr_q;
   entry_t wr_entry_q;
@@ -343,16 +348,13 @@ module mvu_lsu_load
   assign write_live = entry_live[group_entry] && lq_tag_q[group_entry] == group_tag;
   assign write_stale_opnd = group_valid && write_live && group_write && lw_opnd_valid_i &&
       lw_opnd_i.ctx[CTX_W-1-:LSU_TAG_W] != group_tag;
-  assign write_needs_move = group_write && !lq_moved_q[group_entry];
 
   always_comb begin
-    write_go   = 1'b0;
-    move_req_o = 1'b0;
+    write_go = 1'b0;
     if (group_valid && write_live && !(group_done && cpl_pend_q)) begin
       if (group_write) begin
         if (lw_opnd_valid_i && !write_stale_opnd && (!wr_valid_q || wr_ready_i)) begin
-          move_req_o = write_needs_move;
-          write_go   = !write_needs_move || move_grant_i;
+          write_go = 1'b1;
         end
       end else begin
         write_go = 1'b1;
@@ -362,7 +364,7 @@ module mvu_lsu_load
 
   assign group_pop = group_valid && (!write_live || write_go);
   assign lw_opnd_ready_o = rst_ni && (write_stale_opnd || (write_go && group_write));
-  assign move_slot_o = lq_slot_q[group_entry];
+  assign move_slot_o = lq_slot_q[move_entry];
 
   // Completion once the last group write is taken. A load that wrote nothing
   // can still be flushed while its completion waits, and then it never completes.
@@ -458,8 +460,8 @@ module mvu_lsu_load
         end
       end
 
-      if (write_go && group_write && write_needs_move) begin
-        lq_moved_q[group_entry] <= 1'b1;
+      if (move_grant_i) begin
+        lq_moved_q[move_entry] <= 1'b1;
       end
 
       if (entry_free_live || entry_free_dead) begin
@@ -644,5 +646,8 @@ module mvu_lsu_load
   `MVU_ASSERT(FlushedNeverMoved, (lq_valid_q & lq_moved_q & flushed_entries) == '0, clk_i, rst_ni)
   `MVU_ASSERT(CplIsOldest, entry_free_live |-> cpl_entry_q == head_entry, clk_i, rst_ni)
   `MVU_ASSERT(NoMoveInKill, move_grant_i |-> !kill_i, clk_i, rst_ni)
+  // Group data comes only from reads, so a load has moved at its first
+  // burst, well before its first write
+  `MVU_ASSERT(WriteOnlyMoved, write_go && group_write |-> lq_moved_q[group_entry], clk_i, rst_ni)
 
 endmodule

@@ -47,6 +47,12 @@ module mvu_lsu_load_read
     input  logic     [ LSU_INSNS-1:0] entry_live_i,
     input  logic     [ LSU_INSNS-1:0] entry_older_i   [  LSU_INSNS],
 
+    // First move of a load, at the grant of its first burst
+    input  logic [ LSU_INSNS-1:0] entry_moved_i,
+    output logic                  move_req_o,
+    output logic [LSU_INSN_W-1:0] move_entry_o,
+    input  logic                  move_grant_i,
+
     // Store side, for ordering
     input logic [  LSU_INSNS-1:0] st_busy_i,
     input logic [    PADDR_W-1:0] st_low_i    [  LSU_INSNS],
@@ -118,7 +124,7 @@ module mvu_lsu_load_read
   mem_txn_t ar_run;
   /* verilator lint_on UNUSEDSIGNAL */
   entry_t ar_entry;
-  logic ar_active, ar_skip, ar_issue;
+  logic ar_active, ar_skip, ar_ready, ar_needs_move, ar_issue;
   logic ar_started_q;
   logic [PADDR_W-1:0] ar_next_q, ar_addr;
   logic [BEAT_W-1:0] ar_left_q, ar_left, ar_len, to_boundary;
@@ -198,10 +204,17 @@ module mvu_lsu_load_read
   // An ordered run goes out alone, once the beats of every older burst are in
   assign reads_returned = id_busy_q == '0;
 
-  assign ar_issue = ar_active && !ar_skip && !ar_reuse && id_free && order_ok &&
+  assign ar_ready = ar_active && !ar_skip && !ar_reuse && id_free && order_ok &&
       (!ar_run.ordered || reads_returned) &&
       RobCountW'(ROB_DEPTH) - rob_used_q >= RobCountW'(ar_len) &&
       (!ar_valid_q || axi_ar_ready_i);
+
+  // The first burst of a load is its first move. It is granted in the cycle
+  // before AR valid rises, because the AR channel leaves from a register.
+  assign ar_needs_move = !entry_moved_i[ar_entry];
+  assign move_req_o = ar_ready && ar_needs_move;
+  assign move_entry_o = ar_entry;
+  assign ar_issue = ar_ready && (!ar_needs_move || move_grant_i);
 
   // Read beats. The error interrupt still sees the beat in its transfer cycle,
   // because it must rise in the next one.

@@ -19,6 +19,8 @@ module lsu_read_top
     input logic     [   RunIdxW-1:0] run_push_index,
     input logic     [ LSU_INSNS-1:0] entry_live,
     input logic     [ LSU_INSNS-1:0] entry_older   [  LSU_INSNS],
+    input logic     [ LSU_INSNS-1:0] entry_moved,
+    input logic                      move_grant,
     input logic     [ LSU_INSNS-1:0] st_busy,
     input logic     [   PADDR_W-1:0] st_low        [  LSU_INSNS],
     input logic     [   PADDR_W-1:0] st_high       [  LSU_INSNS],
@@ -42,7 +44,8 @@ module lsu_read_top
   logic [IssuePtrW-1:0] issue_ar;
   logic [7:0] run_issued[RUN_DEPTH];
   logic [RUN_DEPTH-1:0] run_ar_done, run_reuse;
-  logic reuse;
+  logic reuse, move_req;
+  logic [LSU_INSN_W-1:0] move_entry;
   logic [LSU_INSN_W-1:0] reuse_entry;
   logic rob_write;
   logic [$clog2(ROB_DEPTH)-1:0] rob_write_index;
@@ -76,6 +79,10 @@ module lsu_read_top
       .reuse_entry_o    (reuse_entry),
       .entry_live_i     (entry_live),
       .entry_older_i    (entry_older),
+      .entry_moved_i    (entry_moved),
+      .move_req_o       (move_req),
+      .move_entry_o     (move_entry),
+      .move_grant_i     (move_grant),
       .st_busy_i        (st_busy),
       .st_low_i         (st_low),
       .st_high_i        (st_high),
