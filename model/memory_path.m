@@ -27,7 +27,7 @@ type
 
   kind_t: enum { LOAD, STORE, ALU };
   prepass_t: enum { PP_RUNNING, PP_CLEAR, PP_FAULT };
-  -- load: read sent, data back, register written
+  -- load: read requested, data back, register written
   -- store: burst sent, write response back
   phase_t: enum { E_IDLE, E_SENT, E_DATA, E_DONE };
   answer_t: enum { NO_ANSWER, RETIRED, TRAPPED, FLUSHED };
@@ -127,12 +127,10 @@ begin
   return ELEMENTS;
 end;
 
+-- A load or store has moved from its first bus request
 function moved_any(var q: state_t; i: index_t): boolean;
 begin
-  if q.insn[i].kind = LOAD then
-    return exists e: element_t do q.insn[i].element[e] = E_DONE end;
-  end;
-  if q.insn[i].kind = STORE then
+  if q.insn[i].kind != ALU then
     return exists e: element_t do q.insn[i].element[e] != E_IDLE end;
   end;
   return q.insn[i].complete;
@@ -458,14 +456,17 @@ ruleset kill: boolean; ready: boolean; tlb_answer: tlb_answer_t;
       undefine n.writes[n.write_count];
     end;
 
-    -- lsu_data: one read request per cycle, oldest load first
+    -- lsu_data: one read request per cycle, oldest load first, and the
+    -- first one is the load's move
     done := false;
     for j: index_t do
       for f: element_t do
         if !done & q.insn[j].kind = LOAD & q.insn[j].element[f] = E_IDLE
-           & may_move(q, j, f) & !flush[j] & read_allowed(q, j) then
+           & may_move(q, j, f) & !flush[j] & read_allowed(q, j)
+           & (!FIRST_MOVE_HELD_IN_FLUSH | !q.kill_q | moved_any(q, j)) then
           done := true;
           n.insn[j].element[f] := E_SENT;
+          note_move(n, j);
         end;
       end;
     end;
@@ -477,13 +478,11 @@ ruleset kill: boolean; ready: boolean; tlb_answer: tlb_answer_t;
         if !done & q.insn[j].kind = LOAD & q.insn[j].live & f < limit(q, j)
            & q.insn[j].element[f] != E_DONE then
           done := true;
-          if q.insn[j].element[f] = E_DATA & may_move(q, j, f)
-             & (!FIRST_MOVE_HELD_IN_FLUSH | !q.kill_q | moved_any(q, j)) then
+          if q.insn[j].element[f] = E_DATA & may_move(q, j, f) then
             assert older_clear(q, j) | (pointer(q) = j & f < q.insn[j].cleared)
               "load wrote below an uncleared pre-pass";
             assert q.insn[j].data[f] = expected(q, j, f) "load saw the wrong store";
             n.insn[j].element[f] := E_DONE;
-            note_move(n, j);
           end;
         end;
       end;
