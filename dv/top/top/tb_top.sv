@@ -253,12 +253,13 @@ module tb_top
   end
 
   // Events around one watched program item, on one clock: its issue, the
-  // first TLB answer, the first AWVALID, kill_i, kill_done_o and its first
-  // response, with counts of TLB requests and AXI requests meanwhile
+  // first TLB answer, the first ARVALID and AWVALID, kill_i, kill_done_o and
+  // its first response, with counts of TLB requests and AXI requests meanwhile
   int     watch_index = -1;
   longint watch_clock;
   longint watch_issue_at;
   longint watch_tlb_at;
+  longint watch_ar_at;
   longint watch_aw_at;
   longint watch_kill_at;
   longint watch_done_at;
@@ -270,6 +271,7 @@ module tb_top
     watch_index = index;
     watch_issue_at = -1;
     watch_tlb_at = -1;
+    watch_ar_at = -1;
     watch_aw_at = -1;
     watch_kill_at = -1;
     watch_done_at = -1;
@@ -285,6 +287,7 @@ module tb_top
           watch_issue_at < 0)
         watch_issue_at = watch_clock;
       if (tlb_rsp_valid && watch_tlb_at < 0) watch_tlb_at = watch_clock;
+      if (ar_valid && watch_ar_at < 0) watch_ar_at = watch_clock;
       if (aw_valid && watch_aw_at < 0) watch_aw_at = watch_clock;
       if (kill && watch_kill_at < 0) watch_kill_at = watch_clock;
       if (kill_done && watch_done_at < 0) watch_done_at = watch_clock;

@@ -1262,6 +1262,59 @@
     finish();
   endtask
 
+  // Forward progress under interrupt kills. An ordered indexed load of 512
+  // elements reads one element per round trip, about 100,000 cycles on a
+  // 200-cycle memory, while the core kills for an interrupt every 333 cycles
+  // or so. The load must commit at its first read and respond, and a kill
+  // after that waits for its pre-pass, which is what kill_i to kill_done_o
+  // measures here.
+  bit     progress_watch = 1'b0;
+  longint progress_kill_at;
+  longint progress_longest;
+  int     progress_kills;
+
+  always @(negedge clk) begin
+    if (progress_watch && rst_n) begin
+      if (kill && progress_kill_at < 0) progress_kill_at = env.cycle;
+      if (kill_done && progress_kill_at >= 0) begin
+        if (env.cycle - progress_kill_at > progress_longest)
+          progress_longest = env.cycle - progress_kill_at;
+        progress_kill_at = -1;
+        progress_kills++;
+      end
+    end
+  end
+
+  task automatic test_mem_kill_progress();
+    /*verilator no_inline_task*/
+    bit [63:0] values[$];
+    bit [63:0] base = VA_DATA + 64'h8000;
+    int        vl = vlmax(8, 3);
+    prologue();
+    map_index_pages();
+    env.mem_lat_min = 200;
+    env.mem_lat_max = 200;
+    set_config(vl, 8, 3);
+    index_values(values, vl, 256, 1, 1'b0);
+    load_index(16, 8, values);
+    run_program();
+
+    progress_kill_at = -1;
+    progress_longest = 0;
+    progress_kills = 0;
+    progress_watch = 1'b1;
+    env.irq_per_10k = 30;
+    env.add(indexed(1'b0, 1'b1, 8, 1, 8, base, 16));
+    run_program();
+    env.irq_per_10k = 0;
+    progress_watch = 1'b0;
+    env.note($sformatf("vloxei8.v of %0d elements: %0d kills, longest kill_i to kill_done_o %0d cycles",
+                       vl, progress_kills, progress_longest));
+    if (progress_kills == 0) env.fail("no interrupt kill landed during the ordered load");
+    add_check();
+    finish();
+  endtask
+
   // Reset at a handshake seen at the ports after the issue of the probed
   // item: its count-th TLB request or its count-th AXI read or write
   // address. The reset falls 3 time units after that clock edge, so the
@@ -1501,6 +1554,7 @@
       "mem_rate": test_mem_rate();
       "mem_kill": test_mem_kill();
       "mem_kill_fault": test_mem_kill_fault();
+      "mem_kill_progress": test_mem_kill_progress();
       "mem_reset": test_mem_reset();
       "mem_alias": test_mem_alias();
       default: found = 1'b0;

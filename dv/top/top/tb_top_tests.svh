@@ -1579,30 +1579,37 @@
     check_kill_done_gap($sformatf("offer after kill, delay %0d", delay));
   endtask
 
-  // A vse64.v across a page end whose second page answers late, or faults,
-  // killed at every cycle from the first page's TLB answer (or three cycles
-  // before its first AWVALID, if that is earlier) to three cycles past the
-  // first AWVALID. With kill_i in cycle t the store has moved when its first
-  // AWVALID rises in t + 1 or earlier, and then it responds before
-  // kill_done_o. Otherwise it is flushed and AWVALID never rises for it.
+  // A vse64.v or vle64.v across a page end whose second page answers late,
+  // or faults, killed at every cycle from the first page's TLB answer (or
+  // three cycles before its first AWVALID or ARVALID, if that is earlier) to
+  // three cycles past that valid. With kill_i in cycle t the access has moved
+  // when its first valid rises in t + 1 or earlier, and then it responds
+  // before kill_done_o. Otherwise it is flushed and the valid never rises
+  // for it.
   //
-  // The AWVALID cycle of a run without a kill decides which outcome is due.
-  // A boundary one cycle early then fails at kill_i = AWVALID - 1 (no
-  // response, and no kill lands one cycle before AWVALID), one cycle late at
-  // kill_i = AWVALID - 2 (AWVALID rises for a store that should be flushed).
-  // The core issues a flushed store again after kill_done_o, so only AWVALID
-  // and responses up to kill_done_o belong to the killed one.
-  task automatic kill_store_sweep(bit fault);
+  // The valid's cycle in a run without a kill decides which outcome is due.
+  // A boundary one cycle early then fails at kill_i = valid - 1 (no
+  // response, and no kill lands one cycle before the valid), one cycle late
+  // at kill_i = valid - 2 (the valid rises for an access that should be
+  // flushed). The core issues a flushed access again after kill_done_o, so
+  // only the valids and responses up to kill_done_o belong to the killed one.
+  task automatic kill_move_sweep(bit store, bit fault);
     /*verilator no_inline_task*/
     bit [63:0] base = (fault ? VA_HOLE : VA_DATA + 64'h7000) + 64'h1000 - 64'h20;
     bit [63:0] second_page = base + 64'h20;
     longint    tlb_offset;
-    longint    aw_offset;
+    longint    bus_offset;
     longint    first_offset;
+    longint    bus_at;
     int        index;
     bit        hit_moved = 1'b0;
     bit        hit_flushed = 1'b0;
-    string     variant = fault ? "faulting second page" : "slow second page";
+    string     valid = store ? "AWVALID" : "ARVALID";
+    string     variant = store ? "vse64.v" : "vle64.v";
+
+    // A conditional of two string literals is padded to the longer one
+    if (fault) variant = {variant, ", faulting second page"};
+    else variant = {variant, ", slow second page"};
 
     env.tlb_slow_extra[second_page[63:12]] = 30;
     set_config(8, 64, 0);
@@ -1611,30 +1618,31 @@
     // Reference run without a kill
     index = env.prog.size();
     watch(index);
-    env.add(vstore(64, 8, base));
+    env.add(store ? vstore(64, 8, base) : vload(64, 8, base));
     run_program();
-    if (watch_tlb_at < 0 || watch_issue_at < 0 || watch_aw_at < 0) begin
-      env.fail($sformatf("%s: no TLB answer or no AWVALID seen for the store", variant));
+    bus_at = store ? watch_aw_at : watch_ar_at;
+    if (watch_tlb_at < 0 || watch_issue_at < 0 || bus_at < 0) begin
+      env.fail($sformatf("%s: no TLB answer or no %s seen", variant, valid));
       return;
     end
     tlb_offset = watch_tlb_at - watch_issue_at;
-    aw_offset = watch_aw_at - watch_issue_at;
-    first_offset = tlb_offset < aw_offset - 3 ? tlb_offset : aw_offset - 3;
+    bus_offset = bus_at - watch_issue_at;
+    first_offset = tlb_offset < bus_offset - 3 ? tlb_offset : bus_offset - 3;
     if (first_offset < 1) first_offset = 1;
-    env.note($sformatf("%s: TLB answer %0d and first AWVALID %0d cycles after the issue",
-                       variant, tlb_offset, aw_offset));
+    env.note($sformatf("%s: TLB answer %0d and first %s %0d cycles after the issue", variant,
+                       tlb_offset, valid, bus_offset));
 
-    for (longint offset = first_offset; offset <= aw_offset + 3; offset++) begin
+    for (longint offset = first_offset; offset <= bus_offset + 3; offset++) begin
       longint kill_offset;
       bit     due;
-      bit     aw_by_kill;
+      bit     bus_by_kill;
       bit     responded;
       string  where;
       index = env.prog.size();
       watch(index);
       env.kill_after_index = index;
       env.kill_after_delay = int'(offset) - 1;
-      env.add(vstore(64, 8, base));
+      env.add(store ? vstore(64, 8, base) : vload(64, 8, base));
       run_program();
       env.kill_after_index = -1;
       if (watch_kill_at < 0 || watch_done_at < 0) begin
@@ -1643,41 +1651,40 @@
         continue;
       end
 
+      bus_at = store ? watch_aw_at : watch_ar_at;
       kill_offset = watch_kill_at - watch_issue_at;
-      where = $sformatf("%s, cycles after the issue: kill_i %0d, first AWVALID %0d (%0d without a kill), response %0d, kill_done_o %0d",
-                        variant, kill_offset,
-                        watch_aw_at < 0 ? -1 : watch_aw_at - watch_issue_at, aw_offset,
-                        watch_resp_at < 0 ? -1 : watch_resp_at - watch_issue_at,
+      where = $sformatf("%s, cycles after the issue: kill_i %0d, first %s %0d (%0d without a kill), response %0d, kill_done_o %0d",
+                        variant, kill_offset, valid, bus_at < 0 ? -1 : bus_at - watch_issue_at,
+                        bus_offset, watch_resp_at < 0 ? -1 : watch_resp_at - watch_issue_at,
                         watch_done_at - watch_issue_at);
-      due = aw_offset <= kill_offset + 1;
-      aw_by_kill = watch_aw_at >= 0 && watch_aw_at <= watch_kill_at + 1;
+      due = bus_offset <= kill_offset + 1;
+      bus_by_kill = bus_at >= 0 && bus_at <= watch_kill_at + 1;
       responded = watch_resp_at >= 0 && watch_resp_at <= watch_done_at;
 
       if (responded != due)
-        env.fail($sformatf("%s: the store %0s before kill_done_o, expected it %0s", where,
+        env.fail($sformatf("%s: the access %0s before kill_done_o, expected it %0s", where,
                            responded ? "responded" : "did not respond",
                            due ? "to respond" : "to be flushed"));
-      else if (aw_by_kill != responded)
-        env.fail($sformatf("%s: AWVALID %0s by the cycle after kill_i, but the store %0s before kill_done_o",
-                           where, aw_by_kill ? "rose" : "did not rise",
+      else if (bus_by_kill != responded)
+        env.fail($sformatf("%s: %s %0s by the cycle after kill_i, but the access %0s before kill_done_o",
+                           where, valid, bus_by_kill ? "rose" : "did not rise",
                            responded ? "responded" : "did not respond"));
-      if (!responded && watch_aw_at >= 0 && watch_aw_at <= watch_done_at)
-        env.fail($sformatf("%s: AWVALID rose %0d cycles after kill_i for a flushed store", where,
-                           watch_aw_at - watch_kill_at));
+      if (!responded && bus_at >= 0 && bus_at <= watch_done_at)
+        env.fail($sformatf("%s: %s rose %0d cycles after kill_i for a flushed access", where,
+                           valid, bus_at - watch_kill_at));
       check_kill_done_gap(where);
 
-      if (responded && watch_aw_at == watch_kill_at + 1) hit_moved = 1'b1;
-      if (!responded && (watch_aw_at < 0 || watch_aw_at > watch_done_at) &&
-          kill_offset == aw_offset - 2)
+      if (responded && bus_at == watch_kill_at + 1) hit_moved = 1'b1;
+      if (!responded && (bus_at < 0 || bus_at > watch_done_at) && kill_offset == bus_offset - 2)
         hit_flushed = 1'b1;
     end
     env.tlb_slow_extra.delete(second_page[63:12]);
     if (!hit_moved)
-      env.fail($sformatf("%s: no store responded after a kill one cycle before its first AWVALID",
-                         variant));
+      env.fail($sformatf("%s: no access responded after a kill one cycle before its first %s",
+                         variant, valid));
     if (!hit_flushed)
-      env.fail($sformatf("%s: no store was flushed by a kill two cycles before its first AWVALID",
-                         variant));
+      env.fail($sformatf("%s: no access was flushed by a kill two cycles before its first %s",
+                         variant, valid));
   endtask
 
   task automatic test_kill_cycle();
@@ -1712,8 +1719,22 @@
     env.check_after_kill = 1'b0;
 
     for (int delay = 0; delay < 4; delay++) kill_offer(delay);
-    kill_store_sweep(1'b0);
-    kill_store_sweep(1'b1);
+    kill_move_sweep(1'b1, 1'b0);
+    kill_move_sweep(1'b1, 1'b1);
+    watch_index = -1;
+    finish();
+  endtask
+
+  // A load moves at the grant of its first read burst, one cycle before
+  // its first ARVALID, as a store does at its first write burst
+  task automatic test_kill_load();
+    /*verilator no_inline_task*/
+    prologue();
+    random_map(1'b1);
+    quiet_world();
+    env.kill_same_cycle_pct = 0;
+    kill_move_sweep(1'b0, 1'b0);
+    kill_move_sweep(1'b0, 1'b1);
     watch_index = -1;
     finish();
   endtask
@@ -1808,6 +1829,7 @@
       "random_units": test_random_units();
       "random_units_fault": test_random_units_fault();
       "kill_cycle": test_kill_cycle();
+      "kill_load": test_kill_load();
       "vmvnr_after_fault": test_vmvnr_after_fault();
       default: begin
         bit found;

@@ -269,6 +269,9 @@ module fv_load
               lw_opnd.ctx[CTX_W-1-:LSU_TAG_W] == u_load.group_tag);
       // A permission request names a load still in the table
       assert (!u_load.perm_issue || u_load.lq_valid_q[u_load.perm_item.entry]);
+      // A load has moved at its first read burst, before any group write
+      assert (!(u_load.write_go && u_load.group_write) ||
+              u_load.lq_moved_q[u_load.group_entry]);
     end
   end
 
