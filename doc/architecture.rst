@@ -99,7 +99,9 @@ An instruction passes five steps.
    instruction has cleared its pre-pass and, if it is a memory instruction,
    its own pre-pass has cleared. ``mvu_seq`` keeps a commit pointer on the
    oldest memory instruction whose pre-pass has not cleared. Nothing younger
-   than the pointer is dispatched to a compute unit or moves data.
+   than the pointer is dispatched to a compute unit or moves data. The
+   pointer itself commits early, at its first bus request, which keeps the
+   block making progress however often the core kills.
 4. **Dispatch and execute.** ``mvu_seq`` dispatches one instruction per
    cycle, in order, to its unit, and only when the unit accepts it in the same
    cycle. Units work through their instructions in order, group by group, and
@@ -128,14 +130,39 @@ kill no longer flushes it. Without this rule a kill could flush
 register, and the restart would read loaded data as indices.
 
 A move is counted in the first cycle it can no longer be taken back, not at
-the handshake, because a raised valid cannot be withdrawn. For a load that is
-the valid of its first register-file write on ``WP_LSD``. For a store it is
-the grant of its first write burst, one cycle before AWVALID shows at the
-port, because the AW channel leaves ``mvu_lsu_data`` from a register that the
-grant sets. ``mvu_lsu_data`` raises ``moved_valid`` in that cycle, and
-``mvu_seq`` sets the pointer's committed bit at that clock edge. With a
-one-cycle delay, a kill in the next cycle would still see the pointer
-uncommitted and flush a store that has already written memory.
+the handshake, because a raised valid cannot be withdrawn. For both loads and
+stores that is the grant of the first burst, one cycle before ARVALID or
+AWVALID shows at the port, because the AR and AW channels leave
+``mvu_lsu_data`` from registers that the grant sets. ``mvu_lsu_data`` raises
+``moved_valid`` in that cycle, and ``mvu_seq`` sets the pointer's committed
+bit at that clock edge. With a one-cycle delay, a kill in the next cycle
+would still see the pointer uncommitted and flush a store that has already
+written memory.
+
+A read changes no memory, so a load could wait longer before it counts as
+moved, but counting it at its first read is what gives forward progress.
+The pointer's first bus request needs only the translation of its first page
+and, for an indexed access, its first index group, so when two kills are
+further apart than that the pointer commits between them and then completes
+whatever kills follow. Counting a load from its first register write would
+not be enough. An ordered indexed load (``vloxei8.v``) fills its first group
+one element per memory round trip, 32 elements at e8 or up to several
+thousand cycles, and a core that takes an interrupt every few hundred cycles
+would flush and reissue it forever. Every group write comes after the
+load's reads, so its data phase still uses only translations its pre-pass
+has cleared, and a fault that the pre-pass finds later still traps with the
+elements below it written.
+
+The price is paid in kill latency. ``kill_done_o`` waits for the response of
+the committed pointer, which waits for its whole pre-pass. A strided or
+indexed pre-pass runs ahead of its own data phase only by the translation
+buffer (8 elements), the run register of ``mvu_lsu_addr_send`` and the issue
+ring of the load side (8 runs), so it clears about 17 elements before the
+data phase ends. For an ordered indexed load that means (vl - 17) memory
+round trips. A ``vloxei8.v`` of 512 elements on a 200-cycle memory keeps
+``kill_done_o`` about 100,000 cycles after ``kill_i`` (100,733 in the
+top-level test ``mem_kill_progress``, killed just after the load committed).
+Unordered accesses keep up to 32 reads in flight and are far quicker.
 
 The kill meets the moves one cycle late, in the flush cycle. ``kill_i`` goes
 only into a register at the ports of ``mvu_issue`` and ``mvu_seq``, and the
@@ -147,7 +174,8 @@ would be granted in cycle t, with AWVALID at the port from cycle t + 1. A
 ``kill_i`` in cycle t - 1 flushes in cycle t and holds the grant back, and
 the store is flushed without writing. A ``kill_i`` in cycle t flushes in
 cycle t + 1, finds the pointer committed and keeps the store, which raises
-AWVALID in that cycle and responds before ``kill_done_o``.
+AWVALID in that cycle and responds before ``kill_done_o``. A load behaves the
+same way with its first ARVALID.
 
 Channels
 ========
@@ -1097,11 +1125,10 @@ entry unless it is committed. With no valid pointer nothing in the retire
 table is flushed. After a trap response everything left in the retire table
 is younger than the trap and is flushed.
 
-``mvu_lsu_data`` raises neither the first AWVALID of a store nor the first
-register write of a load in the flush cycle, for any slot. Units drive
-``prepass``, ``cpl`` and ``moved`` from registers, so in the flush cycle one
-of them may report a slot that the same flush removes. ``mvu_seq`` ignores
-such reports. An operand request of a flushed slot that is still presented
+``mvu_lsu_data`` grants no first read or write burst in the flush cycle, for
+any slot. Units drive ``prepass``, ``cpl`` and ``moved`` from registers, so in
+the flush cycle one of them may report a slot that the same flush removes.
+``mvu_seq`` ignores such reports. An operand request of a flushed slot that is still presented
 in the flush cycle is dropped untaken and must be gone in the next cycle,
 because ``mvu_seq`` checks that every presented request names a valid slot. For the same reason a unit never completes a slot while one of its
 requests is still presented.

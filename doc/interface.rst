@@ -513,15 +513,29 @@ cycle.
 An instruction is committed once it has been decoded, every older memory
 instruction has cleared its translation pre-pass and, for a memory
 instruction, its own pre-pass has cleared. The oldest memory instruction whose
-pre-pass has not cleared also counts as committed once it has moved any
-element, or once its pre-pass has found a trapping fault. A load has moved
-from its first register write. A store has moved from the cycle in which its
-first burst is granted, which is the cycle before ``axi_aw_valid_o`` rises
-for that burst, because the AW channel is driven from a register. The block
-grants no first burst and makes no first register write in the flush cycle.
-So with ``kill_i`` in cycle t, a store whose first AWVALID rises in cycle
-t + 1 or earlier has moved and responds, and a store that would raise it in
-cycle t + 2 or later is flushed before it writes anything.
+pre-pass has not cleared also counts as committed once it has moved, or once
+its pre-pass has found a trapping fault. A load has moved from the cycle in
+which its first read burst is granted, and a store from the cycle in which
+its first write burst is granted. That is the cycle before
+``axi_ar_valid_o`` or ``axi_aw_valid_o`` rises for the burst, because both
+address channels are driven from registers. The block grants no first burst
+in the flush cycle. So with ``kill_i`` in cycle t, a load or store whose
+first ARVALID or AWVALID rises in cycle t + 1 or earlier has moved and
+responds, and one that would raise it in cycle t + 2 or later is flushed
+before it reads or writes anything.
+
+This rule guarantees forward progress however often the core kills. The
+oldest memory instruction commits at its first bus request, which needs only
+the translation of its first page and, for an indexed access, its first index
+group. If two kills are further apart than that, the instruction commits
+between them, and from then on it completes and responds whatever kills
+follow. The cost is a long kill in the worst case. ``kill_done_o`` waits for
+the response of a committed memory instruction, and that response waits for
+its whole pre-pass, which for a strided or indexed access stays only about 17
+elements ahead of the data phase. The slowest case is an ordered indexed load,
+which reads one element per memory round trip, so ``kill_done_o`` can come
+about (vl - 17) round trips after ``kill_i``. For a ``vloxei8.v`` of 512
+elements on a memory with 200-cycle reads that is about 100,000 cycles.
 
 A kill flushes every instruction not yet decoded (those in the issue queue
 and in the decode stages) and every uncommitted instruction. Which
@@ -529,7 +543,7 @@ instructions have been decoded is not visible at the ports. Flushed
 instructions get no response and leave no trace in registers, CSRs or memory.
 Committed instructions complete and respond as usual, so responses, including
 a trap response, can arrive between ``kill_i`` and ``kill_done_o``. In
-particular a store whose first burst has been raised always responds.
+particular a load or store whose first burst has been raised always responds.
 ``kill_done_o`` is a one-cycle pulse, at the earliest in the second cycle
 after ``kill_i``. It comes once the response of the last committed
 instruction has been transferred and no translation request is outstanding,
@@ -575,9 +589,10 @@ and that kill flushes every younger instruction. A trap that responds between
 ``kill_i`` and ``kill_done_o`` needs no second kill. The core takes that trap,
 since it is older than everything the kill flushed.
 
-AXI reads of a flushed load may still be outstanding at ``kill_done_o``.
-Their data is dropped when it returns, and their read ids stay in use and
-``idle_o`` stays low until then.
+A load that has issued a read has moved, so no read of a flushed load is
+ever outstanding. ``kill_done_o`` does not wait for the data phase of
+committed loads and stores, whose reads and writes may still be outstanding
+then.
 
 Translation port
 ================
@@ -751,7 +766,7 @@ low. A vector store responds before its writes are done, and a scalar access
 must not pass it. In the cycle in which the core hands over a vector memory
 instruction ``idle_o`` is still high, so the core also holds a younger scalar
 access in that cycle. ``idle_o`` can stay low after ``kill_done_o`` while
-committed stores drain.
+committed loads and stores drain.
 
 Reset
 =====
@@ -800,11 +815,11 @@ Where requests meet
        after ``kill_done_o``.
    * - Two faulting memory instructions in a row
      - Only the older responds, with its trap. The kill flushes the younger.
-   * - Kill two or more cycles before an uncommitted store would raise
-       its first AWVALID
-     - The burst is not raised and the store is flushed. A kill one cycle
-       before the first AWVALID or later finds the store committed, and it
-       responds before ``kill_done_o``.
+   * - Kill two or more cycles before an uncommitted load or store would
+       raise its first ARVALID or AWVALID
+     - The burst is not raised and the instruction is flushed. A kill one
+       cycle before the first ARVALID or AWVALID or later finds it
+       committed, and it responds before ``kill_done_o``.
    * - Response backpressure during a kill
      - ``kill_done_o`` waits until the committed responses are taken.
    * - Load and store to one address

@@ -84,12 +84,12 @@ interface specification and nothing more:
   ``prepass_valid`` and ``moved_valid``,
 * ``kill_i`` is registered, and the flush is computed in the next cycle, the
   flush cycle, from registered state,
-* no load makes its first register write and no store is granted its first
-  burst in the flush cycle, whatever the flush holds,
+* no load or store is granted its first burst in the flush cycle, whatever
+  the flush holds,
 * a load issues a read for a cleared page when it is committed or is the
   pointer, and only when no older store still has writes without a response,
+  and the first read is the load's move,
 * the reorder buffer writes the register file in program and element order,
-  and the first such write is the load's move,
 * a store raises a write burst in program order on one AXI id when it is
   committed or is the pointer, and only when every older load has received all
   its data, and the first burst is the store's move,
@@ -110,7 +110,7 @@ flush cycle, and every variant of ``make -C model counterexamples`` fails with
 the counterexample of its decision. The table gives the run of ``make model``
 with rumur 2025.02.02, two threads and the C compiled with ``-O2 -mcx16``, on a
 shared and heavily loaded machine. The whole target, with the six variants,
-took 84 s. Times on that machine vary by up to a factor of six between runs.
+took 91 s. Times on that machine vary by up to a factor of six between runs.
 
 .. list-table::
    :header-rows: 1
@@ -124,12 +124,12 @@ took 84 s. Times on that machine vary by up to a factor of six between runs.
      - 3 instructions, queue 2, 3 slots, 2 pages, 2 TLB requests
      - 106,674
      - 315,407
-     - 4 s
+     - 3 s
    * - memory_path
      - 3 instructions, 2 elements, 2 TLB requests, 2 write bursts
-     - 57,532
-     - 401,583
-     - 20 s
+     - 57,303
+     - 400,550
+     - 16 s
 
 The message model with four instructions was also run by hand (the same
 model with ``PROGRAM_LENGTH`` set to 4). It passed with 1,668,034 states and
@@ -152,7 +152,10 @@ The programs of ``make model`` are three instructions long, so only the run
 by hand with four instructions has a trap with three younger instructions
 behind it, or all three slots and the queue filled at a kill.
 Liveness is checked as "always reachable", which rumur supports. It does not
-prove that kill done comes under every schedule of the inputs.
+prove that kill done comes under every schedule of the inputs. Forward
+progress under repeated kills is left out as well, since each program sees at
+most one interrupt. A top-level test kills a long ordered indexed load every
+few hundred cycles instead.
 
 The pipeline model keeps a faulted load or store as the commit pointer after
 its flush. Nothing is decoded after kill done in that model, so the release of
@@ -202,15 +205,19 @@ specification.
        burst sees the pointer uncommitted and flushes a store that has
        written memory.
    * - D5
-     - The move is the cycle the valid of the first write burst (AW) or of
-       the first register-file write of a load group is raised, not its
+     - The move is the cycle the valid of the first read burst (AR) of a
+       load or of the first write burst (AW) of a store is raised, not its
        handshake. mvu_lsu_data raises neither in the flush cycle, for any
-       slot. In the RTL a store's move is the grant of its first burst, one
-       cycle before AWVALID shows at the port, because the AW channel leaves
-       a register.
+       slot. In the RTL the move is the grant of that burst, one cycle
+       before its valid shows at the port, because the AR and AW channels
+       leave registers.
      - A valid cannot be dropped before its handshake, so the action is
        irreversible from the cycle it is raised. A first move in the flush
-       cycle lets a store that the same flush removes write memory.
+       cycle lets a store that the same flush removes write memory. A load
+       counted only from its first register write can be flushed by every
+       interrupt while it reads its first group one element at a time, so
+       it never commits. The models allow a single interrupt, so they
+       cannot show this. The top-level random memory test found it.
    * - D6
      - A store waits for every older overlapping load that has not received
        all its data, whether or not that load has issued its reads.
@@ -218,11 +225,12 @@ specification.
        that is waiting for an older store, and the load then reads the
        younger store's data.
    * - D7
-     - An AXI read of a pointer load that is flushed before it moved may
-       still be outstanding at kill done. Its data is dropped on return, and
-       its id stays in use until then. Kill done does not wait for it.
+     - Kill done does not wait for the reads of a committed load. Since a
+       load moves at its first read (D5), no read of a flushed load is ever
+       outstanding, and the data unit's drop of a flushed load's data on
+       return is a guard only.
      - A read changes no state, so waiting for it would only delay the
-       restart. The model finds no order in which the dropped data is used.
+       restart. The model finds no order in which dropped data is used.
 
 Counterexamples and tests
 -------------------------
@@ -264,14 +272,17 @@ element 0 and page 1 the rest.
        after kill done by ``vle64.v v16,(a2)`` on mapped pages. Expect
        ``kill_done_o`` after the page 1 answer and v16 loaded from a2.
    * - D4
-     - ``vse64.v v8,(a0)`` with page 1 slow. The first burst for page 0 is
+     - ``vle64.v v8,(a0)`` with page 1 slow. The first read for page 0 is
        granted in the ``kill_i`` cycle, the move reaches mvu_seq a cycle
-       late, and the flush in the next cycle removes a store that has
-       written memory.
-     - Same sequence with ``kill_i`` in the grant cycle (the cycle before the
-       first AWVALID) and in each of the next four cycles. Expect the store
-       to respond (retire, or trap when page 1 faults) before kill done and
-       memory to hold v8 below the fault.
+       late, and the flush in the next cycle removes a load that has a read
+       out. Before loads moved at their first read the same trace came with
+       ``vse64.v v8,(a0)``, whose flush removes a store that has written
+       memory.
+     - Both sequences with ``kill_i`` in every cycle from three before the
+       first ARVALID or AWVALID to three after it. Expect the access to
+       respond (retire, or trap when page 1 faults) before kill done when
+       ``kill_i`` comes at most one cycle before that valid, with v8 loaded,
+       or memory holding v8, below the fault. Expect it flushed otherwise.
    * - D5
      - ``vse64.v v8,(a0)`` whose page 0 TLB answer comes in the ``kill_i``
        cycle. In the flush cycle the store is the uncommitted pointer and is
