@@ -14,8 +14,9 @@ written, and the table gives the test that shows each one.
 A test is named ``<bench>/<test>``. For example ``issue/r5_vxsat`` is the
 test ``r5_vxsat`` of the testbench in ``dv/unit/issue``, run by the line
 ``unit/issue r5_vxsat 1`` of ``dv/tests.list``, and ``top/...`` names a test
-of the top-level testbench (``dv/top``). Rows whose test is "not yet
-written" are also in the known issues of the verification plan.
+of the top-level testbench (``dv/top``). Every name below is a line of
+``dv/tests.list`` or a make target. A test that fails on the current design
+is marked as a known failure and is listed in ``dv/known_failures.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -34,7 +35,8 @@ written" are also in the known issues of the verification plan.
      - high
      - Hazards are checked against every older writer of the group, by
        group mask (see S3).
-     - ``seq/r1_two_producers``, ``top/r1``
+     - ``seq/r1_two_producers``, ``top/r1``, the ``seq`` proof of
+       ``make formal``
    * - R2
      - A slow ``vfdiv.vv v8`` at e64 m8, then ``vadd.vi v8`` with vl 4, then
        ``vse64.v v8`` with vl 64. Marking untouched groups done at completion
@@ -42,7 +44,7 @@ written" are also in the known issues of the verification plan.
      - high
      - A skipped group counts as written only once every older writer has
        written it.
-     - ``seq/r2_skip``, ``top/r2``
+     - ``seq/r2_skip``, ``top/r2``, the ``seq`` proof
    * - R3
      - An indexed load fills the read ids, ``vle64.v v8, (a0)`` waits behind
        it, then ``vse64.v v24, (a0)`` writes first because it checked only
@@ -50,7 +52,8 @@ written" are also in the known issues of the verification plan.
      - high
      - A store waits for every older overlapping load that has not received
        all its data, issued or not.
-     - ``lsu/order``, ``top/r3``
+     - ``lsu/order``, ``top/r3``, ``top/mem_r3`` (strided and indexed
+       loads)
    * - R4
      - (a) Masked ``vfadd.vv v8, v8, v16, v0.t`` at e64 m8 behind a load,
        then ``vmflt.vf v0``. The compare rewrote v0 after the first step had
@@ -59,7 +62,8 @@ written" are also in the known issues of the verification plan.
      - high
      - A read releases WAR only at its last use. The index and mask of a
        memory instruction are last used by its data phase.
-     - ``seq/r4_mask_war``, ``seq/r4_index_war``, ``top/r4``
+     - ``seq/r4_mask_war``, ``seq/r4_index_war``, ``top/r4``,
+       ``top/mem_r4`` (indexed accesses), the ``seq`` proof
    * - R5
      - A saturating ``vsadd.vv``, then ``csrwi vxsat, 0``, then
        ``csrr t0, vxsat``. Spike reads 0, the plan gave 1.
@@ -75,20 +79,28 @@ written" are also in the known issues of the verification plan.
      - high
      - The instruction at the commit pointer counts as committed once it
        has moved any element, so a kill never flushes it.
-     - ``seq/r6_kill_moved``, ``lsu/flush``, ``top/r6`` (unit-stride access)
+     - ``seq/r6_kill_moved``, ``lsu/flush``, ``top/r6`` (unit-stride
+       access), ``top/mem_kill`` (``vluxei64.v v8, (a0), v8`` over 16 pages,
+       killed at every 12th cycle of its pre-pass). ``top/mem_kill_progress``
+       checks that a load counts as moved from its first read burst and that
+       repeated kills cannot flush it forever, and is a known failure until
+       the design follows that rule. The protocol models of ``make model``
+       check the commit rule.
    * - R7
      - A long ``vfsqrt.v``, then a load faulting at element 4, then a kill
        before the trap response. The block hung or needed a second kill.
      - medium
      - A trap response may come between kill and kill done, and the core
        needs no second kill for it.
-     - ``issue/r7_kill_trap``, ``top/r7``
+     - ``issue/r7_kill_trap``, ``top/r7``, the ``retire`` proof, the
+       protocol models
    * - R8
      - ``csrwi vstart, 3``, vl 8, ``vle64ff.v`` with element 3 unmapped. The
        plan trapped, Spike sets vl 3 and takes no trap.
      - medium
      - Only a fault on element 0 traps. Any later fault trims vl.
-     - ``lsu/ff`` (includes the ``vstart`` 3 case), ``top/ff``
+     - ``lsu/ff`` (includes the ``vstart`` 3 case), ``top/ff``,
+       ``top/mem_ff`` (segment loads)
    * - R9
      - (a) ``vfredusum.vs`` with vl 0 wrote vd, Spike leaves it. (b) vl 4,
        all elements masked off, vs1[0] a signaling NaN. Spike writes the
@@ -97,7 +109,7 @@ written" are also in the known issues of the verification plan.
      - vl 0 writes nothing. With no active element the unordered sums
        canonicalize vs1[0] and raise NV for a signaling NaN, the ordered
        sums, min and max pass it through.
-     - ``top/perm_fred_empty``, ``ref_perm/tree``
+     - ``top/perm_fred_empty``, ``ref/ref_perm/tree``
    * - R10
      - One load data phase at a time keeps 16 beats in flight against a
        40-cycle memory, so a ``vle64``/``vse64`` copy at LMUL 8 reaches
@@ -106,7 +118,7 @@ written" are also in the known issues of the verification plan.
      - Up to four load and four store data phases at once, and the
        pre-pass runs several instructions ahead with pipelined TLB
        requests.
-     - ``lsu/bandwidth`` (unit level, a known failure), ``top/copy_bw``
+     - ``lsu/bandwidth`` (unit level), ``top/copy_bw``
    * - R11
      - In-order responses hold a trap behind older work (seven LMUL 8
        ``vfmacc`` give about 110 cycles, a divide about 500), so 64 cycles
@@ -141,7 +153,8 @@ written" are also in the known issues of the verification plan.
      - low
      - Per-lane slices and depth parameters, so ``make pnr`` runs each unit
        at reduced size from one config and SDC.
-     - ``make pnr``, not yet run
+     - ``make pnr``, started but not yet completed on any unit (see the
+       known issues)
    * - S1
      - A ``vse`` retires before its writes are done, and a younger scalar
        load to the same address reads the old data.
@@ -154,7 +167,9 @@ written" are also in the known issues of the verification plan.
        after kill done, and decode stopped for good.
      - high
      - The trap hold is released at kill done.
-     - ``issue/s2_fault_after_kill``
+     - ``issue/s2_fault_after_kill``, ``top/mem_kill_fault`` (faults found
+       after kills in long strided, indexed and segment pre-passes), the
+       protocol models
    * - S3
      - ``vadd.vv v8, v16, v24`` at LMUL 8, then ``vadd.vv v9, v1, v2`` at
        LMUL 1, then ``vadd.vv v0, v8, v16`` at LMUL 8. The reader recorded
@@ -162,7 +177,7 @@ written" are also in the known issues of the verification plan.
        once that had written it, before the younger LMUL 1 write of v9.
      - high
      - The scoreboard checks every older writer by group mask.
-     - ``seq/s3_mixed_lmul``, ``top/s3``
+     - ``seq/s3_mixed_lmul``, ``top/s3``, the ``seq`` proof
    * - S4
      - ``vlseg8e64.v v8, (a0)`` writes the first group of every field
        register before the second group of any. A counter that assumes
@@ -170,14 +185,15 @@ written" are also in the known issues of the verification plan.
        late.
      - high
      - Group masks instead of counters.
-     - ``seq/s4_segment_order``, ``top/mem_s4``
+     - ``seq/s4_segment_order``, ``top/mem_s4``, the ``seq`` proof
    * - S5
      - Two virtual pages map one physical page. A load and an older store
        through different aliases do not overlap virtually, so the load
        passes the store.
      - high
      - Overlap is checked on physical byte ranges.
-     - ``lsu/alias``, ``top/alias``
+     - ``lsu/alias``, ``top/alias``, ``top/mem_alias`` (strided, segment
+       and indexed accesses), ``top/mem_r3``
    * - S6
      - ``vloxei`` sends its element reads on several ids, so memory serves
        them out of element order, and another agent can see the order.

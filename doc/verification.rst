@@ -100,6 +100,92 @@ Invariants
        counts as flushed. The watchdog catches a missing response. The
        ``retire`` proof shows the rule for the retire table.
 
+Memory, kill and reset tests
+============================
+
+Most memory and kill cases are reached by the random tests, but the rules
+with an exact boundary have directed top-level tests of their own. Each one
+runs its accesses alone on the bus, so every AXI request in its window
+belongs to the access under test, and compares registers and memory with the
+model afterwards.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - What it checks
+   * - ``top/mem_resume``
+     - 8-field segment loads and stores, unit-stride, strided and indexed,
+       started from a ``vstart`` inside a register (37 at EEW 8, 5 at EEW
+       64, 3 at LMUL 1/2), and a load that faults at element 37 field 5 and
+       is retried from ``vstart`` 37 once the handler has mapped the page
+       (C1)
+   * - ``top/mem_ff``
+     - fault-only-first segment loads: a fault at element 0 traps whichever
+       field faults, a fault at element 5 trims vl to 5, a fault at
+       ``vstart`` 3 trims vl to 3, and a masked-off element 5 moves the trim
+       to element 6 (C2)
+   * - ``top/mem_ordered``
+     - ordered indexed loads at index EEW 8 to 64, and a 3-field one, against
+       a 20 to 200 cycle memory: no element read starts before the previous
+       one has returned its data, and the reads follow element order. The
+       unordered form must keep more than one read in flight (S6).
+   * - ``top/mem_vl0``, ``top/vl0``
+     - vl 0, and ``vstart`` equal to and above vl, under the
+       mask-undisturbed policy for every memory access kind: no trap, no TLB
+       or AXI request, nothing written and ``vstart`` cleared (C5)
+   * - ``top/mem_kill_progress``
+     - the commit of long loads under kills, below (a known failure)
+   * - ``top/mem_segment_beats``
+     - the beats of unit-stride segment accesses, below (a known failure)
+   * - ``top/reset_response``
+     - reset while the core holds ``resp_ready_i`` low with a response
+       offered, once behind compute work and once with reads and writes
+       outstanding. For 16 cycles after the release, with nothing issued,
+       the block must offer no response, raise no request or ``kill_done_o``
+       and keep ``idle_o`` high, and ``issue_ready_o`` must be high from
+       the second cycle. The lost instructions then run again (C9).
+
+A load counts as moved, and so committed, from the cycle in which its first
+read burst is granted, the cycle before ``axi_ar_valid_o`` rises. With
+``kill_i`` in cycle t a load whose first ARVALID rises in t + 1 or earlier
+must respond before ``kill_done_o``, and a load that the kill flushes must
+not have raised ARVALID at all. ``top/mem_kill_progress`` checks this at
+every kill that meets one of eight long loads (``vloxei64``, ``vloxei16``,
+``vloxei8``, ``vluxei64``, ``vluxei32``, ``vlse64``, a descending ``vlse32``
+and ``vlsseg2e32``, each with 64 field elements, more than the translation
+buffer holds). It kills each of them in the cycle after its first ARVALID,
+sweeps a kill from three cycles before to three after the first ARVALID of a
+``vle64.v`` whose second page translates 30 cycles late, and then runs the
+loads twice while the core kills 150 to 400 cycles after every
+``kill_done_o``.
+
+Under those kills a load is flushed at most once, because its reissue makes
+its first read request before the next kill can come. Its response must
+therefore come within
+
+   400 + 100 + 20 + 130 + n (L + 40)
+
+cycles of its first acceptance, for the longest gap between kills, the
+length of a kill with nothing older unanswered, the reissue after
+``kill_done_o``, the time to the first read request, and n field elements
+read one after the other, each in a round trip of at most the memory's
+latency L (200 cycles) and 40 more. The test also fails when a first read
+request takes more than 130 cycles after an issue, because the bound then
+no longer follows from the rule. The current design counts a load as moved
+only from its first register write, so the test is listed as a known
+failure.
+
+A unit-stride segment access of vl segments of nf fields of EEW bits from
+base b covers the bytes b to b + vl x nf x EEW / 8 - 1 and must move one
+beat for each 32-byte line that holds any of them, in the AR beats of a
+load and the AW and W beats of a store, with exactly one strobe bit per
+byte. ``top/mem_segment_beats`` checks 52 accesses, loads and stores at nf 2
+to 8 and every EEW, from bases on and off a line start, four of them across
+a 4 KiB boundary. Segment stores still write one single-beat burst per field
+element, so the test is listed as a known failure.
+
 Spike comparison
 ================
 
@@ -559,24 +645,26 @@ Cover points
    * - C1
      - An 8-field segment load resumes from a ``vstart`` in the middle of a
        register.
-     - top, segment tests
+     - ``top/mem_resume``
    * - C2
      - A fault-only-first load faults at element 0 (trap) and at element 5
        (vl 5, no trap), and at element ``vstart`` = 3.
-     - ``lsu/ff``, top
+     - ``lsu/ff``, ``top/ff``, ``top/mem_ff``
    * - C3
      - Ordered reductions over NaN payloads and signed zeros, at every FP
        SEW, and with no active element.
-     - ``mvu_perm`` tests, top
+     - ``perm`` unit tests, ``top/perm_fred``, ``top/perm_fred_nan``,
+       ``top/perm_fred_empty``
    * - C4
      - Widening FP16 FMA with subnormal inputs and results, in every
        rounding mode.
-     - ``mvu_fma`` testbench, ``fpvec``
+     - ``fma/widen_subnormal``, ``top/fp_wfma_subnormal``, ``make fpvec``
    * - C5
      - Masked instructions with vma = 0 and vl 0, and masked loads and
        stores with ``vstart`` equal to and above vl. Nothing is written or
        accessed, and ``vstart`` is cleared.
-     - top
+     - ``top/vl0``, ``top/mem_vl0``, ``top/units_vl0``, ``top/fp_vl0``,
+       ``top/perm_vl0``
    * - C6
      - Each failing case of the design review (R1 to R14, S1 to S6) occurs.
      - the test named in the design review table
@@ -591,11 +679,13 @@ Cover points
        instruction moved, during a data phase, with a response held by
        backpressure, between fault detection and its trap response, and
        with TLB responses still owed.
-     - ``issue``, ``seq`` and top tests, ``lsu/flush``
+     - ``issue/kill``, ``seq/random_kill``, ``lsu/flush``, ``top/kill``,
+       ``top/kill_cycle``, ``top/mem_kill``, ``top/mem_kill_fault``,
+       ``top/mem_kill_progress``
    * - C9
      - Reset with AXI reads and writes and TLB requests outstanding and a
        response held, then an issue in the first cycle after reset.
-     - top
+     - ``top/reset``, ``top/mem_reset``, ``top/reset_response``
    * - C10
      - 32 reads, 16 writes and 4 TLB requests outstanding, the issue queue
        full, a burst ending at a 4 KiB boundary and an access over a 2 MiB
@@ -604,7 +694,7 @@ Cover points
    * - C11
      - R and B errors, an error while the interrupt is high, and a clear in
        the cycle of a new error.
-     - top
+     - ``top/axi_error``
    * - C12
      - Every unsupported ``vtype`` case of ``vset*``, reserved ``frm`` on an
        FP instruction, and an arithmetic instruction with ``vstart`` not
@@ -614,7 +704,7 @@ Cover points
      - A page or access fault at the first, a middle and the last element,
        at a 4 KiB and a 2 MiB page boundary, and a masked access whose first
        active element faults.
-     - ``lsu/page_fault``, top
+     - ``lsu/page_fault``, ``top/page_fault``, ``top/mem_fault``
 
 At the top level the cover points are counted by ``tb_top_cover``, which is
 bound into the top-level testbench and sees only the testbench's own traffic
@@ -745,5 +835,4 @@ Known issues
 
 The known issues of this build are listed in the README, a line and a reason
 each, and the tests that fail on the current design are listed in
-``dv/known_failures.txt``. R13 (``make fpvec``) has not been run at one
-million sets per combination.
+``dv/known_failures.txt``.

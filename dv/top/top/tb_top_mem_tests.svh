@@ -1481,6 +1481,109 @@
   endtask
 
   // ------------------------------------------------------------------
+  // Unit-stride segment beats: a segment access moves whole 32-byte beats,
+  // so it reads or writes each line of its bytes exactly once, as a
+  // unit-stride access of the same bytes does
+
+  bit     beat_watch;
+  longint beat_ar;
+  longint beat_aw;
+  longint beat_w;
+  longint beat_strobes;
+  int     beat_ar_bursts;
+  int     beat_aw_bursts;
+
+  always @(negedge clk) begin
+    if (beat_watch && rst_n) begin
+      if (ar_valid && ar_ready) begin
+        beat_ar += longint'(ar.len) + 1;
+        beat_ar_bursts++;
+      end
+      if (aw_valid && aw_ready) begin
+        beat_aw += longint'(aw.len) + 1;
+        beat_aw_bursts++;
+      end
+      if (w_valid && w_ready) begin
+        beat_w++;
+        beat_strobes += $countones(w.strb);
+      end
+    end
+  end
+
+  // One access alone on the bus, counted from its issue to the end of its
+  // last write response
+  task automatic segment_beats_case(bit store, int eew, int code, int nf, int vl,
+                                    bit [63:0] base, inout int failures);
+    /*verilator no_inline_task*/
+    int     bytes = vl * nf * eew / 8;
+    longint lines = longint'((base + 64'(bytes - 1)) >> 5) - longint'(base >> 5) + 1;
+    string  text;
+    string  seen;
+    bit     bad;
+    set_config(vl, eew, code);
+    run_program();
+    beat_ar = 0;
+    beat_aw = 0;
+    beat_w = 0;
+    beat_strobes = 0;
+    beat_ar_bursts = 0;
+    beat_aw_bursts = 0;
+    beat_watch = 1'b1;
+    env.add(segment(store, eew, nf, 8, base));
+    text = env.prog[env.prog.size() - 1].text;
+    run_program();
+    beat_watch = 1'b0;
+    seen = $sformatf("%s at vl %0d: %0d bytes on %0d lines, %0d read beats in %0d bursts, %0d write beats in %0d bursts, %0d W beats with %0d strobes",
+                     text, vl, bytes, lines, beat_ar, beat_ar_bursts, beat_aw, beat_aw_bursts,
+                     beat_w, beat_strobes);
+    if (store) bad = beat_ar != 0 || beat_aw != lines || beat_w != lines ||
+                     beat_strobes != longint'(bytes);
+    else bad = beat_ar != lines || beat_aw != 0 || beat_w != 0;
+    env.note(seen);
+    if (bad) begin
+      failures++;
+      env.note($sformatf("beat count off: %0d %s beats expected", lines, store ? "write" : "read"));
+    end
+    add_check();
+  endtask
+
+  task automatic test_mem_segment_beats();
+    /*verilator no_inline_task*/
+    // eew, LMUL code, nf, vl
+    int cases[12][4] = '{'{8, 0, 2, 64}, '{16, 0, 3, 32}, '{32, 1, 4, 32}, '{32, 0, 4, 16},
+                        '{64, 0, 5, 8}, '{8, 7, 6, 32}, '{16, 0, 7, 19}, '{64, 0, 8, 8},
+                        '{8, 0, 8, 64}, '{64, 2, 2, 29}, '{32, 1, 3, 5}, '{16, 6, 8, 4}};
+    int failures = 0;
+    int count = 0;
+    prologue();
+    env.mem_lat_min = 20;
+    env.mem_lat_max = 200;
+    foreach (cases[k]) begin
+      int eew = cases[k][0];
+      int bytes = eew / 8;
+      for (int variant = 0; variant < 4; variant++) begin
+        bit        store = variant[0];
+        bit [63:0] offset = variant[1] ? 64'(bytes * env.rng.range(1, 32 / bytes - 1)) : 64'd0;
+        bit [63:0] page = VA_DATA + 64'((store ? 16 : 2) + (k % 8)) * 64'h1000;
+        segment_beats_case(store, eew, cases[k][1], cases[k][2], cases[k][3],
+                           page + 64'(64 * env.rng.range(0, 40)) + offset, failures);
+        count++;
+      end
+    end
+
+    // Across a 4 KiB boundary, where the bursts split
+    segment_beats_case(1'b0, 16, 0, 4, 32, VA_DATA + 64'h6000 - 64'h86, failures);
+    segment_beats_case(1'b1, 16, 0, 4, 32, VA_DATA + 64'h13000 - 64'h86, failures);
+    segment_beats_case(1'b0, 64, 1, 3, 16, VA_DATA + 64'h7000 - 64'h98, failures);
+    segment_beats_case(1'b1, 64, 1, 3, 16, VA_DATA + 64'h14000 - 64'h98, failures);
+    count += 4;
+    finish();
+    if (failures != 0)
+      env.fail($sformatf("%0d of %0d segment accesses moved more or fewer beats than the lines they cover",
+                         failures, count));
+  endtask
+
+  // ------------------------------------------------------------------
 
   task automatic run_mem_test(string name, output bit found);
     /*verilator no_inline_task*/
@@ -1503,6 +1606,9 @@
       "mem_kill_fault": test_mem_kill_fault();
       "mem_reset": test_mem_reset();
       "mem_alias": test_mem_alias();
+      "mem_segment_beats": test_mem_segment_beats();
+      "mem_kill_progress": test_mem_kill_progress();
+      "reset_response": test_reset_response();
       default: found = 1'b0;
     endcase
   endtask
