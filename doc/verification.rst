@@ -104,10 +104,10 @@ Memory, kill and reset tests
 ============================
 
 Most memory and kill cases are reached by the random tests, but the rules
-with an exact boundary have directed top-level tests of their own. Each one
-runs its accesses alone on the bus, so every AXI request in its window
-belongs to the access under test, and compares registers and memory with the
-model afterwards.
+with an exact boundary have directed top-level tests of their own. Each of
+them compares registers and memory with the model after its accesses. The
+tests that count bus requests run each access alone, so every request in
+the window belongs to the access under test.
 
 .. list-table::
    :header-rows: 1
@@ -131,10 +131,12 @@ model afterwards.
        a 20 to 200 cycle memory: no element read starts before the previous
        one has returned its data, and the reads follow element order. The
        unordered form must keep more than one read in flight (S6).
-   * - ``top/mem_vl0``, ``top/vl0``
+   * - ``top/vl0``, ``top/mem_vl0``
      - vl 0, and ``vstart`` equal to and above vl, under the
-       mask-undisturbed policy for every memory access kind: no trap, no TLB
-       or AXI request, nothing written and ``vstart`` cleared (C5)
+       mask-undisturbed policy: no trap, nothing written and ``vstart``
+       cleared, for arithmetic and unit-stride accesses (``top/vl0``) and
+       for every strided, indexed and segment form, with no TLB or AXI
+       request (``top/mem_vl0``) (C5)
    * - ``top/mem_kill_progress``
      - the commit of long loads under kills, below (a known failure)
    * - ``top/mem_segment_beats``

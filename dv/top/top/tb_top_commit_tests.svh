@@ -133,7 +133,8 @@
     while (kill_rhythm) begin
       @(negedge clk);
       #1;
-      if (kill_done) env.kill_at_cycle = env.cycle + longint'(env.rng.range(KILL_GAP_MIN, KILL_GAP_MAX));
+      if (kill_done)
+        env.kill_at_cycle = env.cycle + longint'(env.rng.range(KILL_GAP_MIN, KILL_GAP_MAX));
     end
     env.kill_at_cycle = -1;
     kill_rhythm_running = 1'b0;
@@ -142,15 +143,13 @@
   // ------------------------------------------------------------------
   // Long loads
 
-  // Each access puts more elements than the translation buffer can hold on
-  // the wide pages, so its pre-pass cannot clear before its data phase has
-  // moved. n counts the field elements, ordered marks the loads that read
-  // one element per round trip.
+  // Each access has 64 field elements, more than the translation buffer
+  // holds, so its pre-pass cannot clear before its data phase has moved.
+  // The setup items set the vtype and load the index group.
   typedef struct {
     prog_item_t setup[$];
     prog_item_t item;
     int         elements;
-    bit         ordered;
   } long_load_t;
 
   // Offsets from VA_WIDE of count elements of bytes each, element k on
@@ -189,7 +188,6 @@
       load.item = indexed(1'b0, ordered, index_eew, 1, 8, VA_WIDE, 24);
     end
     load.elements = count;
-    load.ordered = ordered;
     return load;
   endfunction
 
@@ -207,7 +205,6 @@
     end
     load.item = strided(1'b0, eew, nf, 8, base, stride);
     load.elements = count * nf;
-    load.ordered = 1'b0;
     return load;
   endfunction
 
