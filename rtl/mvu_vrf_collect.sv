@@ -125,6 +125,8 @@ module mvu_vrf_collect
 
   logic                        rq_ready_d;
   logic                        rq_ready_q;
+  logic                        opnd_valid_d;
+  logic                        opnd_valid_q;
   logic                        stall_q;
   logic                        accept;
   logic                        pop;
@@ -316,19 +318,25 @@ module mvu_vrf_collect
   assign vis_d      = vis_q + PosW'(push) - PosW'(pop);
   assign rq_ready_d = 32'(occ_d) < Positions;
 
+  // The operand valid leaves from a register, because every unit takes it
+  // deep into its pipeline control
+  assign opnd_valid_d = vis_d != '0 && !dead_d[0];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      occ_q      <= '0;
-      vis_q      <= '0;
-      dead_q     <= '0;
-      rq_ready_q <= 1'b0;
-      stall_q    <= 1'b0;
+      occ_q        <= '0;
+      vis_q        <= '0;
+      dead_q       <= '0;
+      rq_ready_q   <= 1'b0;
+      opnd_valid_q <= 1'b0;
+      stall_q      <= 1'b0;
     end else begin
-      occ_q      <= occ_d;
-      vis_q      <= vis_d;
-      dead_q     <= dead_d;
-      rq_ready_q <= rq_ready_d;
-      stall_q    <= opnd_valid_o && !opnd_ready_i;
+      occ_q        <= occ_d;
+      vis_q        <= vis_d;
+      dead_q       <= dead_d;
+      rq_ready_q   <= rq_ready_d;
+      opnd_valid_q <= opnd_valid_d;
+      stall_q      <= opnd_valid_o && !opnd_ready_i;
     end
   end
 
@@ -608,9 +616,11 @@ module mvu_vrf_collect
     .mask_o     (opnd_mask_o)
   );
 
-  assign opnd_valid_o = vis_q != '0 && !dead_q[0];
+  assign opnd_valid_o = opnd_valid_q;
   assign opnd_slot_o  = pos_req_q[0].slot;
   assign opnd_ctx_o   = pos_req_q[0].ctx;
+
+  `MVU_ASSERT(OperandValidMatchesHead, opnd_valid_q == (vis_q != '0 && !dead_q[0]), clk_i, rst_ni)
 
   // Requests stay inside the row
   for (genvar opnd = 0; opnd < NumOpnds; opnd++) begin : g_row_check
