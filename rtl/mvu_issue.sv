@@ -125,6 +125,10 @@ module mvu_issue
   assign s3_fire = s3_vector ? (disp_valid_o && disp_ready_i) : s3_open;
 
   rt_entry_t rt_entry;
+  logic rt_retire_valid;
+  logic [SLOT_W-1:0] rt_retire_slot;
+  logic retire_valid_q;
+  logic [SLOT_W-1:0] retire_slot_q;
 
   always_comb begin
     rt_entry.tag = s3_q.tag;
@@ -152,12 +156,28 @@ module mvu_issue
       .resp_valid_o  (resp_valid_o),
       .resp_ready_i  (resp_ready_i),
       .resp_o        (resp_o),
-      .retire_valid_o(retire_valid_o),
-      .retire_slot_o (retire_slot_o),
+      .retire_valid_o(rt_retire_valid),
+      .retire_slot_o (rt_retire_slot),
       .arch_csr_o    (arch_csr),
       .arch_vxsat_o  (arch_vxsat),
       .fault_seen_o  (fault_seen)
   );
+
+  // The retire report leaves from a register, because the response handshake
+  // that raises it comes straight from the core. The sequencer frees the slot
+  // a cycle later, which no ordering depends on.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retire_valid_q <= 1'b0;
+      retire_slot_q  <= '0;
+    end else begin
+      retire_valid_q <= rt_retire_valid;
+      retire_slot_q  <= rt_retire_slot;
+    end
+  end
+
+  assign retire_valid_o = retire_valid_q;
+  assign retire_slot_o  = retire_slot_q;
 
   // Fault-only-first: decode waits for the pre-pass, which decides the new vl
   logic ff_resolved, ff_trim;
