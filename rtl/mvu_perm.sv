@@ -77,20 +77,39 @@ module mvu_perm
   assign opnd_ready_o = eng_opnd_ready[owner_q];
 
   // Shared outputs
+  cpl_t cpl_merged;
+  logic cpl_valid_q;
+  cpl_t cpl_q;
+
   always_comb begin
     rq_o = '0;
     wr_o = '0;
-    cpl_o = '0;
+    cpl_merged = '0;
     for (int engine = 0; engine < NUM_ENGINES; engine++) begin
       if (eng_rq_valid[engine]) rq_o = rq_o | eng_rq[engine];
       if (eng_wr_valid[engine]) wr_o = wr_o | eng_wr[engine];
-      if (eng_cpl_valid[engine]) cpl_o = cpl_o | eng_cpl[engine];
+      if (eng_cpl_valid[engine]) cpl_merged = cpl_merged | eng_cpl[engine];
     end
   end
 
   assign rq_valid_o = |eng_rq_valid;
   assign wr_valid_o = |eng_wr_valid;
-  assign cpl_valid_o = |eng_cpl_valid;
+
+  // Completions leave a cycle late from a register of their own, because the
+  // sequencer decodes the slot deep into its table. A later completion only
+  // holds the slot a cycle longer.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cpl_valid_q <= 1'b0;
+      cpl_q       <= '0;
+    end else begin
+      cpl_valid_q <= |eng_cpl_valid;
+      if (|eng_cpl_valid) cpl_q <= cpl_merged;
+    end
+  end
+
+  assign cpl_valid_o = cpl_valid_q;
+  assign cpl_o = cpl_q;
 
   // Engines
   mvu_perm_red u_red (
