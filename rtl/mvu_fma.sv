@@ -216,8 +216,12 @@ module mvu_fma
   logic                             order_pop;
   logic   [$clog2(NUM_SLOTS+1)-1:0] order_count;
 
-  assign disp_ready_o = order_push_ready;
-  assign disp_fire = disp_valid_i && disp_ready_o;
+  // The order queue holds each slot at most once, and the sequencer gives a
+  // slot out again only after it has completed here, so the queue never
+  // fills. The unit is always ready, which keeps the sequencer's dispatch
+  // handshake out of our logic.
+  assign disp_ready_o = 1'b1;
+  assign disp_fire = disp_valid_i;
 
   mvu_fifo #(
       .DEPTH (NUM_SLOTS),
@@ -630,7 +634,7 @@ module mvu_fma
               disp_valid_i && !disp_entry.empty |-> disp_entry.final_step < StepW'(16), clk_i,
               rst_ni)
   `MVU_ASSERT(DispWidthAgrees, disp_valid_i |-> disp_uop.eew_d == disp_entry.width, clk_i, rst_ni)
-  `MVU_ASSERT(OrderNeverFull, disp_valid_i |-> disp_ready_o, clk_i, rst_ni)
+  `MVU_ASSERT(OrderNeverFull, disp_valid_i |-> order_push_ready, clk_i, rst_ni)
 
   `MVU_ASSERT_STABLE(RqStable, rq_valid_o, rq_ready_i, rq_o, clk_i, rst_ni)
   `MVU_ASSERT_STABLE(WrStable, wr_valid_o, wr_ready_i, wr_o, clk_i, rst_ni)

@@ -194,8 +194,12 @@ module mvu_ialu
   logic                             order_pop;
   logic   [$clog2(NUM_SLOTS+1)-1:0] order_count;
 
-  assign disp_ready_o = order_push_ready;
-  assign disp_fire = disp_valid_i && disp_ready_o;
+  // The order queue holds each slot at most once, and the sequencer gives a
+  // slot out again only after it has completed here, so the queue never
+  // fills. The unit is always ready, which keeps the sequencer's dispatch
+  // handshake out of our logic.
+  assign disp_ready_o = 1'b1;
+  assign disp_fire = disp_valid_i;
 
   mvu_fifo #(
       .DEPTH (NUM_SLOTS),
@@ -609,7 +613,8 @@ module mvu_ialu
     end
   end
 
-  assign wr_valid_o = w_valid_q && w_write_q;
+  // A write is marked only on a valid step
+  assign wr_valid_o = w_write_q;
   assign wr_o = w_req_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -691,7 +696,8 @@ module mvu_ialu
   `MVU_ASSERT(WrSlotBusy, wr_valid_o |-> busy_q[wr_o.slot], clk_i, rst_ni)
   `MVU_ASSERT(CplSlotBusy, cpl_valid_o |-> busy_q[cpl_o.slot], clk_i, rst_ni)
   `MVU_ASSERT(OrderWithinBusy, 32'(order_count) <= $countones(busy_q), clk_i, rst_ni)
-  `MVU_ASSERT(OrderNeverFull, disp_valid_i |-> disp_ready_o, clk_i, rst_ni)
+  `MVU_ASSERT(WriteOnValidStep, w_write_q |-> w_valid_q, clk_i, rst_ni)
+  `MVU_ASSERT(OrderNeverFull, disp_valid_i |-> order_push_ready, clk_i, rst_ni)
   `MVU_ASSERT(WriteHasEnables, wr_valid_o |-> wr_o.be != '0 || wr_o.last, clk_i, rst_ni)
   `MVU_ASSERT(StepInRange, order_valid && !head.empty |-> step <= head.final_step, clk_i, rst_ni)
 
