@@ -83,6 +83,9 @@ module mvu_seq
   slot_mask_t killed_q, killed_d;
   slot_mask_t older_q[NUM_SLOTS];
   slot_mask_t older_d[NUM_SLOTS];
+  // Age rows masked to live slots, kept as registers of their own because
+  // the register file's arbiters decide on them in the same cycle
+  slot_mask_t live_older_q[NUM_SLOTS];
   slot_result_t result_q[NUM_SLOTS];
   slot_result_t result_d[NUM_SLOTS];
 
@@ -97,51 +100,79 @@ module mvu_seq
     end
   end
 
-  // Commit pointer
-  slot_mask_t trap_open;
-  slot_mask_t open_prepass;
-  slot_mask_t pointer;
-  slot_mask_t younger_than_pointer;
-  slot_mask_t flush_slots;
-  logic pointer_valid;
-  logic pointer_committed;
-  logic [SLOT_W-1:0] pointer_slot;
-
+  // Commit pointer of a table state, and the slots a kill flushes there.
   // A faulted slot is the pointer and holds dispatch only until the kill that
   // follows its fault has flushed. It can stay valid after that while it
   // writes the elements below the fault, and then it must neither hold
   // dispatch nor cut the retire table at the next kill.
-  assign trap_open = valid_q & fault_q & ~killed_q;
-  assign open_prepass = valid_q & mem_q & (~prepass_done_q | trap_open);
-  assign pointer_valid = |open_prepass;
+  typedef struct packed {
+    commit_ptr_t ptr;
+    slot_mask_t  slots;
+    slot_mask_t  flush;
+  } pointer_t;
 
-  always_comb begin
-    pointer_slot = '0;
+  function automatic pointer_t pointer_of(input slot_mask_t valid, input slot_mask_t mem,
+                                          input slot_mask_t prepass_done, input slot_mask_t fault,
+                                          input slot_mask_t killed, input slot_mask_t moved,
+                                          input slot_mask_t older[NUM_SLOTS]);
+    slot_mask_t trap_open;
+    slot_mask_t open_prepass;
+    slot_mask_t pointer;
+    slot_mask_t younger;
+    pointer_t   result;
+
+    trap_open = valid & fault & ~killed;
+    open_prepass = valid & mem & (~prepass_done | trap_open);
+    result = '0;
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      pointer[slot] = open_prepass[slot] && ((open_prepass & older_q[slot]) == '0);
+      pointer[slot] = open_prepass[slot] && ((open_prepass & older[slot]) == '0);
       if (pointer[slot]) begin
-        pointer_slot = SLOT_W'(slot);
+        result.ptr.slot = SLOT_W'(slot);
       end
     end
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      younger_than_pointer[slot] = valid_q[slot] && ((older_q[slot] & pointer) != '0);
+      younger[slot] = valid[slot] && ((older[slot] & pointer) != '0);
+    end
+    result.slots = pointer;
+    result.ptr.valid = open_prepass != '0;
+    result.ptr.committed = (pointer & (moved | fault)) != '0;
+
+    // Without a pointer every slot is committed and a kill leaves the table alone
+    if (result.ptr.valid) begin
+      result.flush = younger | (result.ptr.committed ? '0 : pointer);
+    end
+    return result;
+  endfunction
+
+  // The pointer and the flush leave from registers, computed from the next
+  // table state, because the issue unit, the register file and both memory
+  // units take them deep into their own control. The flush cycle is the cycle
+  // after kill_i. Moves raised in the kill_i cycle are already in moved_d, so
+  // their slots count as committed.
+  pointer_t pointer_d;
+  commit_ptr_t commit_ptr_q;
+  slot_mask_t flush_slots_q;
+  logic pointer_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_ptr_q  <= '0;
+      flush_slots_q <= '0;
+    end else begin
+      commit_ptr_q  <= pointer_d.ptr;
+      flush_slots_q <= kill_i ? pointer_d.flush : '0;
     end
   end
 
-  assign pointer_committed = ((pointer & (moved_q | fault_q)) != '0);
-
-  // Without a pointer every slot is committed and a kill leaves the table alone
-  assign flush_slots = pointer_valid ?
-      (younger_than_pointer | (pointer_committed ? '0 : pointer)) : '0;
-
-  assign commit_ptr_o.valid = pointer_valid;
-  assign commit_ptr_o.slot = pointer_slot;
-  assign commit_ptr_o.committed = pointer_committed;
-
-  // The flush cycle is the cycle after kill_i. Moves raised in the kill_i
-  // cycle are already in moved_q, so their slots count as committed here.
+  // Dispatch reads the pointer from the table, not from its register copy, so
+  // that the sequencer's proof, which may start from any table state, needs no
+  // invariant tying the two
+  assign pointer_valid = pointer_of(
+      valid_q, mem_q, prepass_done_q, fault_q, killed_q, moved_q, older_q
+  ).ptr.valid;
+  assign commit_ptr_o = commit_ptr_q;
   assign flush_o.valid = kill_q;
-  assign flush_o.slots = kill_q ? flush_slots : '0;
+  assign flush_o.slots = flush_slots_q;
 
   // Free slot choice
   logic free_any;
@@ -170,7 +201,7 @@ module mvu_seq
   logic disp_fire;
   logic [NUM_UNITS-1:0] uop_unit;
 
-  assign any_fault = (trap_open != '0);
+  assign any_fault = (valid_q & fault_q & ~killed_q) != '0;
   assign uop_is_mem = (disp_uop_i.unit == UNIT_LSU);
   assign uop_unit = (32'(disp_uop_i.unit) < NUM_UNITS) ? (NUM_UNITS'(1) << disp_uop_i.unit) : '0;
 
@@ -206,7 +237,7 @@ module mvu_seq
   assign retire_set = retire_valid_i ? slot_bit(retire_slot_i) : '0;
   assign prepass_set = prepass_valid_i ? slot_bit(prepass_i.slot) : '0;
   assign moved_set = moved_valid_i ? slot_bit(moved_slot_i) : '0;
-  assign flush_set = kill_q ? flush_slots : '0;
+  assign flush_set = kill_q ? flush_slots_q : '0;
 
   // A faulted slot stays until it has seen a kill. While it is in the table it
   // is the commit pointer, so the kill that follows its trap response flushes
@@ -272,6 +303,8 @@ module mvu_seq
     end
   end
 
+  assign pointer_d = pointer_of(valid_d, mem_d, prepass_done_d, fault_d, killed_d, moved_d, older_d);
+
   logic offer_hold_d;
   assign offer_hold_d = (unit_disp_valid_o != '0) && !disp_fire;
 
@@ -289,8 +322,9 @@ module mvu_seq
       offer_hold_q <= 1'b0;
       offer_slot_q <= '0;
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-        older_q[slot]  <= '0;
-        result_q[slot] <= '0;
+        older_q[slot]      <= '0;
+        live_older_q[slot] <= '0;
+        result_q[slot]     <= '0;
       end
     end else begin
       valid_q <= valid_d;
@@ -305,8 +339,9 @@ module mvu_seq
       offer_hold_q <= offer_hold_d;
       offer_slot_q <= disp_slot_o;
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-        older_q[slot]  <= older_d[slot];
-        result_q[slot] <= result_d[slot];
+        older_q[slot]      <= older_d[slot];
+        live_older_q[slot] <= older_d[slot] & valid_d;
+        result_q[slot]     <= result_d[slot];
       end
     end
   end
@@ -325,7 +360,7 @@ module mvu_seq
       slot_info_o[slot].fflags = result_q[slot].fflags;
       slot_info_o[slot].vxsat = result_q[slot].vxsat;
       slot_info_o[slot].scalar = result_q[slot].scalar;
-      slot_older_o[slot] = older_q[slot] & valid_q;
+      slot_older_o[slot] = live_older_q[slot];
     end
   end
 
@@ -357,6 +392,14 @@ module mvu_seq
 
   // Ages
 `ifndef SYNTHESIS
+  logic live_older_error;
+  always_comb begin
+    live_older_error = 1'b0;
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (live_older_q[slot] != (older_q[slot] & valid_q)) live_older_error = 1'b1;
+    end
+  end
+
   logic age_error;
   always_comb begin
     age_error = 1'b0;
@@ -384,7 +427,19 @@ module mvu_seq
 `endif
 
   `MVU_ASSERT(AgesConsistent, !age_error, clk_i, rst_ni)
-  `MVU_ASSERT(PointerOneHot, $onehot0(pointer), clk_i, rst_ni)
+  `MVU_ASSERT(LiveAgesOfTable, !live_older_error, clk_i, rst_ni)
+  `MVU_ASSERT(PointerOneHot,
+              $onehot0(pointer_of(
+                  valid_q, mem_q, prepass_done_q, fault_q, killed_q, moved_q, older_q
+              ).slots), clk_i, rst_ni)
+  `MVU_ASSERT(PointerOfTable,
+              pointer_of(
+                  valid_q, mem_q, prepass_done_q, fault_q, killed_q, moved_q, older_q
+              ).ptr == commit_ptr_q, clk_i, rst_ni)
+  `MVU_ASSERT(FlushOfTable,
+              flush_slots_q == (kill_q ? pointer_of(
+                  valid_q, mem_q, prepass_done_q, fault_q, killed_q, moved_q, older_q
+              ).flush : '0), clk_i, rst_ni)
   `MVU_ASSERT(OneUnitOffered, $onehot0(unit_disp_valid_o), clk_i, rst_ni)
 
   // Dispatch rules
