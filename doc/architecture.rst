@@ -192,7 +192,7 @@ Issue and sequencer
      - issue
      - seq
      - slot index, no ready
-     - the response of that slot has been transferred
+     - the response of that slot was transferred in the cycle before
    * - ``flush``
      - seq
      - vrf, lsu_addr, lsu_data
@@ -1137,8 +1137,8 @@ Area and clock
 
 The block runs on one core clock of 400 MHz (2.5 ns) and is timed at the slow
 corner of ASAP7. Every unit must meet that clock alone, and a path that crosses
-a unit boundary is registered on one side of it, so the units also meet it
-together. Cell counts are those of the flow's synthesis with ``-noabc``, with
+a unit boundary should be registered on one side of it, so that the units
+also meet it together (see the unit boundaries below). Cell counts are those of the flow's synthesis with ``-noabc``, with
 the register-file banks, the reorder buffer and the FMA write-back buffer in
 register-file macros. The whole block is budgeted at about 800,000 cells. A
 unit that grows more than a tenth past its share is redesigned before it lands.
@@ -1173,6 +1173,267 @@ unit that grows more than a tenth past its share is redesigned before it lands.
 Four FP64-capable FMA lanes and four full-rate 64 x 64 integer multipliers
 take more than a third of the block. Layout runs unit by unit, and a unit past
 40,000 cells is laid out by its lane or engine modules or at a reduced depth.
+
+Unit boundaries
+---------------
+
+A path between two units is only covered by their own timing when one side
+of the boundary is registered. Either the driving unit's output comes
+straight from a register, or the receiving unit's input goes straight into
+registers. Where both sides have logic, each unit can meet its 500 ps port
+budget alone while the path between them does not fit in the cycle.
+
+The table gives, for each channel between the units of ``mvu_top``, the
+deepest logic on each side of the boundary. It is counted in gate levels of
+the unit synthesized alone by Yosys (``synth -flatten -noabc``, so two-input
+gates and 2:1 multiplexers, inverters and buffers not counted), from the
+port to the nearest register or output port. These are levels before
+technology mapping, a measure of shape, not of delay. A zero marks a
+registered side, and a dash a side that has no logic on that channel at all
+(a constant). A channel that passes through a unit on wires alone, such as
+the micro-op through ``mvu_seq`` or the request fields that ``mvu_seq``
+forwards to ``mvu_vrf``, is counted from the unit that drives it. Where a
+channel goes to several units, the deepest is given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 15 17 10 10 22
+
+   * - Channel
+     - From
+     - To
+     - Driver levels
+     - Receiver levels
+     - Registered side
+   * - ``disp_valid``
+     - issue
+     - seq
+     - 14
+     - 28
+     - neither
+   * - ``disp_uop``
+     - issue
+     - seq, units
+     - 0
+     - 34
+     - issue
+   * - ``disp_ready``
+     - seq
+     - issue
+     - 12
+     - 18
+     - neither
+   * - ``disp_slot``
+     - seq
+     - issue
+     - 8
+     - 0
+     - issue
+   * - ``slot_info``
+     - seq
+     - issue
+     - 0
+     - 36
+     - seq
+   * - ``commit_ptr``
+     - seq
+     - issue
+     - 0
+     - 33
+     - seq
+   * - ``retire_valid``, ``retire_slot``
+     - issue
+     - seq
+     - 0
+     - 27
+     - issue
+   * - ``flush``
+     - seq
+     - vrf, lsu_addr, lsu_data
+     - 0
+     - 52
+     - seq
+   * - ``lsu_kill_busy``
+     - lsu_addr
+     - issue
+     - 2
+     - 1
+     - neither
+   * - ``unit_disp_valid``
+     - seq
+     - units
+     - 8
+     - 14
+     - neither
+   * - ``unit_disp.slot``
+     - seq
+     - units
+     - 8
+     - 4
+     - lsu_addr only
+   * - ``unit_disp_ready``
+     - ialu, imul, fma, fdiv
+     - seq
+     - \-
+     - 23
+     - constant 1
+   * - ``unit_disp_ready``
+     - perm, lsu_addr
+     - seq
+     - 28
+     - 22
+     - neither
+   * - ``rq_valid``, ``rq``
+     - ialu, imul, fma, fdiv, lsu_addr, lsu_data
+     - seq, and vrf through seq
+     - 0
+     - 43
+     - units
+   * - ``rq_valid``, ``rq``
+     - perm
+     - seq, and vrf through seq
+     - 5
+     - 35
+     - neither
+   * - ``rq_ready``
+     - seq
+     - units
+     - 17
+     - 16
+     - neither
+   * - ``vrf_rq_valid``
+     - seq
+     - vrf
+     - 16
+     - 43
+     - neither
+   * - ``vrf_rq_ready``
+     - vrf
+     - seq
+     - 0
+     - 1
+     - vrf
+   * - ``slot_older``
+     - seq
+     - vrf
+     - 0
+     - 33
+     - seq
+   * - ``opnd_valid``, ``opnd``
+     - vrf
+     - units
+     - 0
+     - 69
+     - vrf
+   * - ``opnd_ready``
+     - fma
+     - vrf
+     - 0
+     - 11
+     - fma
+   * - ``opnd_ready``
+     - ialu, imul, fdiv, perm, lsu_addr, lsu_data
+     - vrf
+     - 62
+     - 11
+     - neither
+   * - ``rd_done``
+     - vrf
+     - seq
+     - 24
+     - 37
+     - neither
+   * - ``wr_valid``, ``wr``
+     - ialu, fdiv, lsu_data
+     - vrf, and seq through vrf
+     - 0
+     - 33
+     - units
+   * - ``wr_valid``, ``wr``
+     - fma, imul, perm
+     - vrf, and seq through vrf
+     - 21
+     - 33
+     - neither
+   * - ``wr_ready``
+     - vrf
+     - units
+     - 14
+     - 22
+     - neither
+   * - ``wr_done.valid``
+     - vrf
+     - seq
+     - 14
+     - 30
+     - neither
+   * - ``cpl_valid``, ``cpl``
+     - units
+     - seq
+     - 0
+     - 36
+     - units
+   * - ``prepass_valid``, ``prepass``
+     - lsu_addr
+     - seq
+     - 0
+     - 23
+     - lsu_addr
+   * - ``moved_valid``, ``moved_slot``
+     - lsu_data
+     - seq
+     - 43
+     - 15
+     - neither
+   * - ``txn_valid``, ``txn``
+     - lsu_addr
+     - lsu_data
+     - 0
+     - 32
+     - lsu_addr
+   * - ``txn_ready``
+     - lsu_data
+     - lsu_addr
+     - 18
+     - 3
+     - neither
+
+Every channel marked neither has logic on both sides, for one of the
+following reasons.
+
+* The dispatch handshake runs from the issue unit's dispatch register
+  through ``mvu_seq`` to a unit and back in one cycle, so one micro-op can
+  leave per cycle. The ALU, the multiplier, the FMA and the FP divide unit
+  are always ready, because their order queues hold a slot at most once and
+  ``mvu_seq`` reuses a slot only after it completes. ``mvu_perm`` and
+  ``mvu_lsu_addr`` can refuse a micro-op. A register on either side costs a
+  cycle between issue and the unit, and full rate then needs a skid register
+  of the 331-bit micro-op.
+* ``wr_done``, ``vrf_rq_valid`` and ``rq_ready`` form the chaining loop. A
+  group written in one cycle lets a dependent read be granted in the next,
+  and chaining from the ALU to a store at LMUL 8 already takes its full
+  3 cycles. A register on either side of ``wr_done`` or ``vrf_rq_valid``
+  adds a cycle to every chain. ``rq_ready`` could be cut by a second 88-bit
+  request register (a skid buffer) in each of the nine requesters, about 800
+  flops.
+* ``opnd_ready`` and ``wr_ready`` stall a pipeline. Cutting them needs a skid
+  register of the payload on the receiving side (up to 819 bits per operand
+  queue, 309 bits per write port) or a credit scheme.
+* ``rd_done`` releases WAR hazards in the cycle the read is performed. A
+  register in ``mvu_vrf`` delays every release by a cycle and adds about 560
+  flops to a unit that is already past its budget.
+* ``mvu_perm`` merges the requests and writes of its three engines through an
+  OR of outputs gated by each engine's valid, and the mask engine builds its
+  write data behind its registers. ``mvu_fma`` gates its write valid with the
+  head of its write-back buffer (1 level), and ``mvu_imul`` reads its write
+  from the head of its write-back queue (2 levels). A register behind them
+  costs a cycle on every request or write of the unit, and a write register
+  in ``mvu_perm`` also needs the completion held behind it.
+* ``moved``, ``txn_ready``, ``lsu_kill_busy`` and the memory units'
+  ``opnd_ready`` and ``unit_disp_ready`` are driven from logic inside
+  ``mvu_lsu_addr`` and ``mvu_lsu_data``. Note that ``mvu_seq`` builds its
+  registered commit pointer and flush from the next slot state, so
+  ``moved_valid`` and ``prepass_valid`` reach 15 and 23 levels into it.
 
 Layout
 ======
