@@ -1285,7 +1285,7 @@
     end
   end
 
-  task automatic test_mem_kill_progress();
+  task automatic test_mem_irq_progress();
     /*verilator no_inline_task*/
     bit [63:0] values[$];
     bit [63:0] base = VA_DATA + 64'h8000;
@@ -1657,7 +1657,7 @@
       "mem_rate": test_mem_rate();
       "mem_kill": test_mem_kill();
       "mem_kill_fault": test_mem_kill_fault();
-      "mem_kill_progress": test_mem_kill_progress();
+      "mem_irq_progress": test_mem_irq_progress();
       "mem_reset": test_mem_reset();
       "mem_alias": test_mem_alias();
       "mem_segment_beats": test_mem_segment_beats();
