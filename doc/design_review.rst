@@ -81,7 +81,7 @@ is marked as a known failure and is listed in ``dv/known_failures.txt``.
        has moved any element, so a kill never flushes it.
      - ``seq/r6_kill_moved``, ``lsu/flush``, ``top/r6`` (unit-stride
        access), ``top/mem_kill`` (``vluxei64.v v8, (a0), v8`` over 16 pages,
-       killed at every 12th cycle of its pre-pass). ``top/mem_kill_progress``
+       killed 0 to 132 cycles after its issue in steps of 12). ``top/mem_kill_progress``
        checks that a load counts as moved from its first read burst and that
        repeated kills cannot flush it forever, and is a known failure until
        the design follows that rule. The protocol models of ``make model``

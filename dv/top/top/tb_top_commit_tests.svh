@@ -78,12 +78,15 @@
                                accept_at: load_accept_at, ar_at: load_ar_at,
                                answered: !load_open});
         if (load_open && load_ar_at >= 0) begin
-          if (load_ar_at <= load_kill_at + 1)
-            env.fail($sformatf("%s: flushed by a kill %0d cycles after its first ARVALID, so after its first read burst was granted",
-                               env.prog[watched_load].text, load_kill_at - load_ar_at));
+          automatic longint after = load_ar_at - load_kill_at;
+          automatic string when = $sformatf("t %s %0d", after < 0 ? "-" : "+",
+                                            after < 0 ? -after : after);
+          if (after <= 1)
+            env.fail($sformatf("%s: flushed by kill_i in cycle t, with its first ARVALID in cycle %s, so its first read burst was granted by cycle t and the load had moved",
+                               env.prog[watched_load].text, when));
           else
-            env.fail($sformatf("%s: first ARVALID %0d cycles after kill_i, and the load was flushed",
-                               env.prog[watched_load].text, load_ar_at - load_kill_at));
+            env.fail($sformatf("%s: flushed by kill_i in cycle t, and its first ARVALID rose in cycle %s, after the flush cycle",
+                               env.prog[watched_load].text, when));
         end
         load_open = 1'b0;
         load_kill_at = -1;
