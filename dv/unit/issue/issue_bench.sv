@@ -838,6 +838,45 @@ module issue_bench
     wait_kill_done();
   endtask
 
+  // A faulting load with two memory instructions dispatched behind it. Both
+  // stay in the retire table, unanswered, from the trap response to kill done.
+  task automatic test_trap_behind();
+    logic [TAG_W-1:0] tags[4];
+    resp_t r;
+
+    set_vtype(64'h10, 64'd8);
+    for (int round = 0; round < 2; round++) begin
+      responses.delete();
+      behaviors.push_back(behavior(10, 16, -1, PP_FAULT, 3));
+      behaviors.push_back(behavior(5, 60, -1, PP_CLEAR, 0));
+      behaviors.push_back(behavior(5, 60, -1, PP_CLEAR, 0));
+      issue(Vle32, 64'h2000, '0, 3'd0, tags[0]);
+      issue(Vle32, 64'h4000, '0, 3'd0, tags[1]);
+      issue(Vse32, 64'h5000, '0, 3'd0, tags[2]);
+      issue(VaddVv, '0, '0, 3'd0, tags[3]);
+      wait_response(tags[0], r);
+      if (!r.trap || r.cause != CAUSE_LD_PAGE || r.vstart != 3 || r.tval != 64'h200c) begin
+        fail($sformatf("load fault fields cause %0d vstart %0d tval %0h", r.cause, r.vstart,
+                       r.tval));
+      end
+      if (uops.size() < 3) fail($sformatf("%0d uops dispatched before the fault", uops.size()));
+      wait_cycles(20 + 10 * round);
+      if (responded(tags[1]) || responded(tags[2]) || responded(tags[3])) begin
+        fail("response behind a trap before the kill");
+      end
+      pulse_kill();
+      wait_kill_done();
+      wait_cycles(5);
+      if (responded(tags[1]) || responded(tags[2]) || responded(tags[3])) begin
+        fail("instruction behind the trap responded after the kill");
+      end
+      run_and_check(CsrrVstart, '0, '0, 1'b0, r);
+      if (r.scalar != 64'd3) fail($sformatf("vstart after fault %0d", r.scalar));
+      run_and_check(CsrwVstart, '0, '0, 1'b0, r);
+      uops.delete();
+    end
+  endtask
+
   // Design review R5: a vxsat write behind a saturating instruction
   task automatic test_r5();
     resp_t r;
@@ -958,6 +997,7 @@ module issue_bench
       "kill": test_kill();
       "kill_cycle": test_kill_cycle();
       "trap_hold": test_trap_hold();
+      "trap_behind": test_trap_behind();
       "r5_vxsat": test_r5();
       "r7_kill_trap": test_r7();
       "s2_fault_after_kill": test_s2();
