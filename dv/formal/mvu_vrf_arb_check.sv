@@ -50,6 +50,7 @@ module mvu_vrf_read_arb_check
   logic [NUM_RQ-1:0] granted[NUM_BANKS];
   logic [NUM_RQ-1:0] unbeaten[NUM_BANKS];
   logic [NUM_BANKS-1:0] group_split, address_wrong, served_twice, idle, passed_over, missed;
+  logic [NUM_BANKS-1:0] oldest_missed;
 
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
@@ -94,6 +95,22 @@ module mvu_vrf_read_arb_check
       served_twice[bank] = (granted[bank] & (granted[bank] - 1'b1)) != '0;
       idle[bank] = bids[bank] != '0 && granted[bank] == '0;
       missed[bank] = (unbeaten[bank] & ~granted[bank]) != '0;
+
+      // The oldest bid by age alone, which may wait only while it yields
+      // and another bid does not
+      oldest_missed[bank] = 1'b0;
+      for (int rq = 0; rq < NUM_RQ; rq++) begin
+        logic older_bid;
+        older_bid = 1'b0;
+        for (int other = 0; other < NUM_RQ; other++) begin
+          if (other != rq && bids[bank][other]) begin
+            older_bid |= (slot_i[other] != slot_i[rq]) ? slot_older_i[slot_i[rq]][slot_i[other]] :
+                other < rq;
+          end
+        end
+        oldest_missed[bank] |= bids[bank][rq] && !older_bid && !granted[bank][rq] &&
+            (!yields[bank][rq] || (bids[bank] & ~yields[bank]) == '0);
+      end
     end
   end
 
@@ -112,6 +129,7 @@ module mvu_vrf_read_arb_check
   `MVU_PROVE(ReadBankNeverIdle, 1'b1, idle == '0, clk_i, rst_ni)
   `MVU_PROVE(ReadOldestFirst, 1'b1, passed_over == '0, clk_i, rst_ni)
   `MVU_PROVE(ReadUnbeatenGranted, 1'b1, missed == '0, clk_i, rst_ni)
+  `MVU_PROVE(ReadOldestGranted, 1'b1, oldest_missed == '0, clk_i, rst_ni)
 
   // The ages of the bidders' slots form a strict order, as mvu_seq keeps them
   logic [NUM_RQ-1:0] bidding;
@@ -185,7 +203,7 @@ module mvu_vrf_write_arb_check
 
   logic [NUM_WP-1:0] bids[NUM_BANKS];
   logic [NUM_WP-1:0] taken[NUM_BANKS];
-  logic [NUM_BANKS-1:0] served_twice, group_wrong, idle, passed_over, missed;
+  logic [NUM_BANKS-1:0] served_twice, group_wrong, idle, passed_over, missed, oldest_missed;
 
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
@@ -206,6 +224,20 @@ module mvu_vrf_write_arb_check
         end
         passed_over[bank] |= taken[bank][wp] && beaten;
         missed[bank] |= bids[bank][wp] && !beaten && !taken[bank][wp];
+      end
+
+      // No write yields, so the oldest write of the bank never waits
+      oldest_missed[bank] = 1'b0;
+      for (int wp = 0; wp < NUM_WP; wp++) begin
+        logic older_bid;
+        older_bid = 1'b0;
+        for (int other = 0; other < NUM_WP; other++) begin
+          if (other != wp && bids[bank][other]) begin
+            older_bid |= (wr_i[other].slot != wr_i[wp].slot) ?
+                slot_older_i[wr_i[wp].slot][wr_i[other].slot] : other < wp;
+          end
+        end
+        oldest_missed[bank] |= bids[bank][wp] && !older_bid && !taken[bank][wp];
       end
       served_twice[bank] = (taken[bank] & (taken[bank] - 1'b1)) != '0;
       idle[bank] = bids[bank] != '0 && taken[bank] == '0;
@@ -230,6 +262,7 @@ module mvu_vrf_write_arb_check
   `MVU_PROVE(WriteBankNeverIdle, 1'b1, idle == '0, clk_i, rst_ni)
   `MVU_PROVE(WriteOldestFirst, 1'b1, passed_over == '0, clk_i, rst_ni)
   `MVU_PROVE(WriteUnbeatenTaken, 1'b1, missed == '0, clk_i, rst_ni)
+  `MVU_PROVE(WriteOldestTaken, 1'b1, oldest_missed == '0, clk_i, rst_ni)
 
   logic [NUM_WP-1:0] bidding;
   logic age_order_broken;
