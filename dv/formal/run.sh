@@ -22,7 +22,8 @@ for file in "$here"/*.sby; do
     proofs+=("$name:")
   else
     for task in $tasks; do
-      # Tasks at the shipped size of a block that is proved smaller run on request
+      # Tasks at the shipped size of a block that is proved smaller, and slow
+      # cover tasks, run on request
       if [[ $task == *_full && ${FORMAL_FULL:-0} != 1 ]]; then
         skipped+=("$name:$task")
       else
@@ -74,7 +75,7 @@ results=$(printf '%s\n' $order |
   xargs -P "$jobs" -I{} bash -c 'prove "$@"' _ "$here" "$work" "$limit" {})
 printf '%s\n' "$results" | sort
 for proof in "${skipped[@]}"; do
-  echo "skipped: $proof (shipped size, runs with FORMAL_FULL=1)"
+  echo "skipped: $proof (runs with FORMAL_FULL=1)"
 done
 total=$(printf '%s\n' "$results" | grep -c .)
 passed=$(printf '%s\n' "$results" | awk '$2 == "PASS"' | grep -c .)

@@ -1,0 +1,244 @@
+// Proof harness of the store side: store data in order, registers zero but for one watched byte
+module lsu_store_top
+  import mvu_pkg::*;
+#(
+    parameter int unsigned RUN_DEPTH   = 4,
+    parameter int unsigned ISSUE_DEPTH = 2,
+    parameter int unsigned MAX_BEATS   = 4
+) (
+    input logic                      clk_i,
+    input logic                      rst_ni,
+    input flush_t                    flush,
+    input logic                      run_valid,
+    input mem_txn_t                  run,
+    input logic                      move_gate,
+    input logic                      cpl_gate,
+    input logic                      sd_rq_ready,
+    input logic                      sd_opnd_gate,
+    input logic                      aw_ready,
+    input logic                      w_ready,
+    input logic                      b_valid,
+    input logic                      watch_pick,
+    input logic     [   PADDR_W-1:0] watch_addr,
+    input logic     [VRF_BYTE_W-1:0] watch_byte,
+    input logic     [           7:0] watch_data
+);
+
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) started_q <= 1'b1;
+
+  always_comb begin
+    if (!started_q) start_in_reset : assume (!rst_ni);
+  end
+
+  logic run_ready, move_req, cpl_req, sd_rq_valid, sd_opnd_ready;
+  logic [SLOT_W-1:0] move_slot, cpl_slot;
+  op_req_t sd_rq;
+  opnd_t sd_opnd;
+  logic sd_opnd_valid;
+  logic aw_valid, w_valid, b_ready;
+  axi_aw_t aw;
+  axi_w_t  w;
+  axi_b_t  b;
+  logic [LSU_INSNS-1:0] st_valid, st_busy;
+  logic [PADDR_W-1:0] st_low[LSU_INSNS], st_high[LSU_INSNS];
+  logic [PADDR_W-1:0] ld_none[LSU_INSNS];
+  logic [1:0] span_valid;
+  logic [PADDR_W-1:0] span_low[2], span_high[2];
+  logic err_valid, idle;
+  logic [PADDR_W-1:0] err_addr;
+  logic move_grant, cpl_grant;
+
+  always_comb begin
+    for (int index = 0; index < LSU_INSNS; index++) ld_none[index] = '0;
+  end
+
+  assign move_grant = move_req && move_gate && !flush.valid;
+  assign cpl_grant = cpl_req && cpl_gate;
+  assign b = '0;
+
+  mvu_lsu_store #(
+      .RUN_DEPTH  (RUN_DEPTH),
+      .ISSUE_DEPTH(ISSUE_DEPTH),
+      .MAX_BEATS  (MAX_BEATS),
+      .WRITE_SPANS(2)
+  ) u_store (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .kill_i         (flush.valid),
+      .flush_i        (flush),
+      .run_valid_i    (run_valid),
+      .run_ready_o    (run_ready),
+      .run_i          (run),
+      .ld_valid_i     ('0),
+      .ld_busy_i      ('0),
+      .ld_low_i       (ld_none),
+      .ld_high_i      (ld_none),
+      .st_valid_o     (st_valid),
+      .st_busy_o      (st_busy),
+      .st_low_o       (st_low),
+      .st_high_o      (st_high),
+      .span_valid_o   (span_valid),
+      .span_low_o     (span_low),
+      .span_high_o    (span_high),
+      .move_req_o     (move_req),
+      .move_slot_o    (move_slot),
+      .move_grant_i   (move_grant),
+      .cpl_req_o      (cpl_req),
+      .cpl_slot_o     (cpl_slot),
+      .cpl_grant_i    (cpl_grant),
+      .sd_rq_valid_o  (sd_rq_valid),
+      .sd_rq_ready_i  (sd_rq_ready),
+      .sd_rq_o        (sd_rq),
+      .sd_opnd_valid_i(sd_opnd_valid),
+      .sd_opnd_ready_o(sd_opnd_ready),
+      .sd_opnd_i      (sd_opnd),
+      .axi_aw_valid_o (aw_valid),
+      .axi_aw_ready_i (aw_ready),
+      .axi_aw_o       (aw),
+      .axi_w_valid_o  (w_valid),
+      .axi_w_ready_i  (w_ready),
+      .axi_w_o        (w),
+      .axi_b_valid_i  (b_valid),
+      .axi_b_ready_o  (b_ready),
+      .axi_b_i        (b),
+      .err_valid_o    (err_valid),
+      .err_addr_o     (err_addr),
+      .idle_o         (idle)
+  );
+
+  mvu_lsu_store_check u_store_check (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .flush_i       (flush),
+      .run_valid_i   (run_valid),
+      .run_ready_o   (run_ready),
+      .run_i         (run),
+      .move_req_o    (move_req),
+      .move_slot_o   (move_slot),
+      .move_grant_i  (move_grant),
+      .cpl_req_o     (cpl_req),
+      .cpl_slot_o    (cpl_slot),
+      .cpl_grant_i   (cpl_grant),
+      .axi_aw_valid_o(aw_valid),
+      .axi_aw_ready_i(aw_ready),
+      .axi_aw_o      (aw),
+      .axi_w_valid_o (w_valid),
+      .axi_w_ready_i (w_ready),
+      .axi_w_o       (w),
+      .axi_b_valid_i (b_valid),
+      .axi_b_ready_o (b_ready),
+      .watch_pick_i  (watch_pick),
+      .watch_addr_i  (watch_addr),
+      .watch_byte_i  (watch_byte),
+      .watch_data_i  (watch_data)
+  );
+
+  // Watched byte fixed for the whole trace
+  logic [PADDR_W-1:0] watch_addr_q;
+  logic [VRF_BYTE_W-1:0] watch_byte_q;
+  logic [7:0] watch_data_q;
+  logic watch_same;
+
+  always_ff @(posedge clk_i) begin
+    watch_addr_q <= watch_addr;
+    watch_byte_q <= watch_byte;
+    watch_data_q <= watch_data;
+  end
+
+  assign watch_same = watch_addr == watch_addr_q && watch_byte == watch_byte_q &&
+      watch_data == watch_data_q;
+
+  always_comb begin
+    if (started_q) begin
+      watch_fixed : assume (watch_same);
+    end
+    watch_nonzero : assume (watch_data != '0 && watch_addr[PADDR_W-1:13] == '0);
+  end
+
+  // Runs are held until taken unless their store is flushed, and stay small,
+  // in an 8 KiB space and inside the register group they name
+  logic held_q;
+  mem_txn_t held_run_q;
+  logic [VRF_BYTE_W:0] run_end, vreg_base;
+  logic run_fits;
+
+  assign run_end = {1'b0, run.vrf_byte} + (VRF_BYTE_W + 1)'(run.nbytes);
+  assign vreg_base = (VRF_BYTE_W + 1)'({run.vreg, 6'b0});
+  assign run_fits = run.store && !run.masked && run.nbytes <= TXN_BYTES_W'(64) &&
+      run.addr[PADDR_W-1:13] == '0 && run.addr[12:0] + 14'(run.nbytes) <= 14'(1 << 13) &&
+      {1'b0, run.vrf_byte} >= vreg_base && run_end <= vreg_base + (VRF_BYTE_W + 1)'(512) &&
+      run_end <= (VRF_BYTE_W + 1)'(NUM_GROUPS * GROUP_BYTES);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= 1'b0;
+    end else begin
+      held_q <= run_valid && !run_ready;
+    end
+  end
+
+  always_ff @(posedge clk_i) held_run_q <= run;
+
+  always_comb begin
+    if (rst_ni && run_valid) begin
+      run_shape : assume (run_fits);
+      run_not_flushed : assume (!(flush.valid && flush.slots[run.slot]));
+    end
+    if (rst_ni && held_q && !(flush.valid && flush.slots[held_run_q.slot])) begin
+      run_held : assume (run_valid && run == held_run_q);
+    end
+  end
+
+  // Register file: store data comes back in request order, two at most
+  // held, zero except for the watched byte
+  localparam int unsigned OpndHeld = 2;
+  logic [CTX_W-1:0] opnd_ctx_q[OpndHeld];
+  logic [SLOT_W-1:0] opnd_slot_q[OpndHeld];
+  logic [GROUP_IDX_W-1:0] opnd_group_q[OpndHeld];
+  logic [1:0] opnd_count_q;
+  logic opnd_push, opnd_pop;
+
+  assign opnd_push = sd_rq_valid && sd_rq_ready;
+  assign opnd_pop = sd_opnd_valid && sd_opnd_ready;
+  assign sd_opnd_valid = opnd_count_q != '0 && sd_opnd_gate;
+
+  always_comb begin
+    sd_opnd = '0;
+    sd_opnd.slot = opnd_slot_q[0];
+    sd_opnd.ctx = opnd_ctx_q[0];
+    sd_opnd.mask = '1;
+    if (opnd_group_q[0] == watch_byte[VRF_BYTE_W-1:5]) sd_opnd.a[8*watch_byte[4:0]+:8] = watch_data;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      opnd_count_q <= '0;
+      for (int index = 0; index < OpndHeld; index++) begin
+        opnd_ctx_q[index]   <= '0;
+        opnd_slot_q[index]  <= '0;
+        opnd_group_q[index] <= '0;
+      end
+    end else begin
+      if (opnd_pop) begin
+        opnd_ctx_q[0]   <= opnd_ctx_q[1];
+        opnd_slot_q[0]  <= opnd_slot_q[1];
+        opnd_group_q[0] <= opnd_group_q[1];
+      end
+      if (opnd_push) begin
+        opnd_ctx_q[1'(opnd_count_q-2'(opnd_pop))]   <= sd_rq.ctx;
+        opnd_slot_q[1'(opnd_count_q-2'(opnd_pop))]  <= sd_rq.slot;
+        opnd_group_q[1'(opnd_count_q-2'(opnd_pop))] <= sd_rq.a.group;
+      end
+      opnd_count_q <= opnd_count_q + 2'(opnd_push) - 2'(opnd_pop);
+    end
+  end
+
+  always_comb begin
+    if (rst_ni && sd_rq_ready) begin
+      opnd_room : assume (opnd_count_q < 2'(OpndHeld) && !(flush.valid && flush.slots[sd_rq.slot]));
+    end
+  end
+
+endmodule
