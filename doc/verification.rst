@@ -251,16 +251,23 @@ them fails.
 The sby front end reads no implication, so the properties are immediate
 assertions on the present cycle over checker state. Proofs use k-induction
 on SMT (``smtbmc bitwuzla``) or PDR (``abc pdr``). Both give an unbounded
-proof, and the depth below is the induction depth. Every proof has a cover
+proof, and the depth below is the induction depth. The data paths of the
+memory unit (``lsu_load`` and ``lsu_store``) are checked by bounded model
+checking instead, which shows that no trace of up to the stated number of
+cycles from reset breaks a claim. It says nothing about longer traces, so
+for these two the depth is part of the result. Every proof has a cover
 task, a bounded search that must reach a few named events (a kill that cuts
 the retire table, a read held back by an older write), so a proof whose
-assumptions rule out all traffic fails. A task that ends without a verdict,
+assumptions rule out all traffic fails. The cover task of ``lsu_load`` is
+slow and runs only with ``FORMAL_FULL=1``. A task that ends without a verdict,
 including one stopped by the 600-second limit, fails. Tasks at the shipped
 size of a block that is proved smaller by default take several minutes each,
 so they run only with ``make formal FORMAL_FULL=1`` and are listed as skipped
 otherwise. On two cores of a machine loaded well past its core count,
-``make formal`` took 172 seconds for its 14 tasks and ``make formal
-FORMAL_FULL=1`` 430 seconds for 16.
+``make formal`` took 239 seconds for its 17 tasks, of which the two memory
+checks took 115 and 81 seconds. Before they were added it took 172 seconds
+for 14 tasks on such a machine, and ``make formal FORMAL_FULL=1`` 430
+seconds for 16 (not run again since).
 
 .. list-table::
    :header-rows: 1
@@ -300,8 +307,9 @@ FORMAL_FULL=1`` 430 seconds for 16.
      - Operand and write arbiters of ``mvu_vrf``: at most one read and one
        write per bank and cycle, every grant of a bank served by that read,
        no bank idle while a request bids for it, no winner beaten by another
-       bidder, and a bid that no other bidder beats granted in the cycle it
-       is made.
+       bidder, a bid that no other bidder beats granted in the cycle it
+       is made, and the oldest bid of a bank granted in that cycle unless it
+       yields to a bid that does not.
      - full
      - k-induction, 1
    * - ``lsu_read``
@@ -314,14 +322,62 @@ FORMAL_FULL=1`` 430 seconds for 16.
        owed to exactly one burst until it is written.
      - 4 ids, 8 buffer slots, bursts of up to 4 beats
      - k-induction, 1
+   * - ``lsu_load``
+     - ``mvu_lsu_load`` with its read side and merge stage, followed through
+       one watched register byte. The run that covers it is picked at
+       intake, and memory reads zero except at the address that run names
+       for it. The byte reaches exactly one register write of that run's
+       load, carrying the memory byte, never before its run is taken, before
+       the load completes and ahead of every write of a younger load. A
+       write enables a byte only when a run of its load covers it, and every
+       register write is a full-group write of a live load that has made its
+       first move, never of a flushed load and never in its flush cycle.
+     - 4 ids, 4 buffer slots, 2 runs, bursts of up to 2 beats, runs of up
+       to 64 bytes in 8 KiB
+     - bounded, 10
+   * - ``lsu_store``
+     - ``mvu_lsu_store`` with its beat stage, followed through one watched
+       memory byte that exactly one run covers. The register file returns
+       zero except at the register byte that run names. The byte leaves in
+       exactly one W beat, with its strobe and that register byte, only
+       while its store is live and has made its first move, and before the
+       store completes. Its AW has gone out by the time the first burst of
+       any younger store is granted. Every AW uses id 0 with size 5, INCR and no 4 KiB
+       crossing, at most 16 bursts are unanswered, and each W beat belongs
+       to a burst already sent, with ``last`` on its final beat.
+     - 2 runs, 2 issue entries, bursts of up to 2 beats, runs of up to 64
+       bytes in 8 KiB
+     - bounded, 7
+
+The memory checks are shallow. A load taken in the first cycle after reset
+makes its first register write at step 9, so the ``lsu_load`` depth of 10
+covers the drain of one load into its first writes and little more. Its
+cover task finds the watched byte written and its load completing at step
+9, and a younger load writing behind it at step 10. It takes about two
+minutes, so it runs with ``FORMAL_FULL=1`` only. A store's first W beat
+leaves at step 5, and the ``lsu_store`` cover task finds the watched byte
+sent, its store completing and a younger store's first burst. Deeper
+checks did not finish in time. Step 10 of the load check ran for five
+minutes on SMT and two on ABC's ``bmc3`` without an answer, and step 7 of
+the store check for two minutes on SMT. We think the cause is that the
+watched byte's lane and the rotation of each run are both free.
 
 The arbiters grant the oldest slot first, with a yielding requester behind
-every other and the lower requester index on a tie. The bound we prove is
-therefore relative. A bid that nobody beats is granted in the cycle it is
-made, and in every cycle a bid waits the bank serves a bid that beats it. A
-bid thus waits at most as many cycles as the bank has reads or writes of
-bids that beat it. How long the collector takes for a whole request is not
-proved.
+every other and the lower requester index on a tie. We prove two bounds. The
+absolute one covers the oldest bid of a bank, taken by slot age alone. It is
+granted in the cycle it is made (a bound of zero cycles) whenever it does
+not yield, or every bid of the bank yields. Every write is of this kind,
+since writes never yield. For every other bid only a relative bound holds.
+A bid that nobody beats is granted in the cycle it is made, and in every
+cycle a bid waits the bank serves a bid that beats it. A bid thus waits at
+most as many cycles as the bank has reads or writes of bids that beat it.
+
+The arbiters alone give no absolute bound for any other bid. A younger bid
+waits as long as older bids keep coming, and how many an older instruction
+makes depends on its length and its unit, which the arbiter proofs leave
+free. A yielding bid gives way to every bid that does not yield, and a
+younger requester can bid on the bank in every cycle. How long the
+collector takes for a whole request is not proved.
 
 The assumptions are the block's interface rules, among them: pushes into the
 retire table only into room and never in the kill cycle, each slot in at
@@ -331,9 +387,30 @@ slot ages that form a strict order. Writes of the memory units are not gated
 by ``mvu_seq``, so the pre-pass rule for loads is left to ``mvu_lsu_data``
 and the top-level checks. The read-side proof assumes that the R channel
 returns beats only of bursts it was sent, with ``last`` on the final beat,
-and that the drain takes only written slots. That the drain then hands each
-slot to the run it belongs to (``mvu_lsu_load_merge``) is not proved, and
-neither are the store side and the ordering between loads and stores.
+and that the drain takes only written slots.
+
+The two memory harnesses take their runs as ``mvu_lsu_addr`` gives them. A
+first run opens an instruction on a slot that is free, the other runs
+continue the open one, and a run is held until taken unless its instruction
+is flushed. Runs have at most 64 bytes, lie in the lowest 8 KiB and stay
+within the register group they name, and at most one run of an instruction
+covers the watched register byte (one run in the whole trace covers the
+watched memory byte of a store). ``mvu_seq`` flushes only slots that have
+not moved, and ``mvu_lsu_data`` grants a move only when asked and never in
+the flush cycle. The register file returns permissions and store data in
+request order, holds at most three permissions or two store operands per
+requester, never takes a request in its slot's flush cycle, and sets every
+mask bit. The memory answers only bursts it was sent, R beats in burst order
+per id with ``last`` on the final one and OKAY responses. The load side sees
+no stores and the store side no loads.
+
+So the proofs leave out masked-off elements, error responses, the ordering
+between loads and stores, and W beats presented ahead of their AW, which
+AXI allows but this design never does. They also say nothing beyond their
+depth. The ``unit/lsu`` testbench binds both checkers with the watched byte
+switched off, so there the rules above and the claims on slots, moves,
+bursts and responses are checked, and the data is left to the testbench's
+own comparison with the reference model.
 
 Make targets
 ============

@@ -17,4 +17,8 @@ dv/formal/mvu_fifo_check.sv
 dv/formal/mvu_fifo_bind.sv
 dv/formal/mvu_lsu_read_check.sv
 dv/formal/mvu_lsu_read_bind.sv
+dv/formal/mvu_lsu_load_check.sv
+dv/formal/mvu_lsu_load_bind.sv
+dv/formal/mvu_lsu_store_check.sv
+dv/formal/mvu_lsu_store_bind.sv
 dv/unit/lsu/tb_lsu.sv
