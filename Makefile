@@ -127,7 +127,8 @@ syn-copy-%:
 	cp -rp rtl $(SYN_BUILD)/src/$*/
 
 # Netlist tests of the make synth netlist of mvu_top, outside CI: one
-# top-level test in Verilator, and reset from unknown state in Icarus
+# top-level test in Verilator, and reset from unknown state in Icarus.
+# NETLIST_UNIT=<unit> takes the make synth-<unit> netlist of one unit.
 netlist-test:
 	BUILD=$(BUILD) bash syn/netlist.sh test
 

@@ -384,6 +384,14 @@ Make targets
    * - ``pnr``
      - OpenROAD flow on ASAP7, units at reduced size from one config and SDC
      - release, outside CI
+   * - ``netlist-test``
+     - ``top/top smoke 1`` in Verilator on the netlist of ``make synth``
+       (see `Netlist tests`_)
+     - release, outside CI
+   * - ``netlist-reset``
+     - the same netlist leaves reset from unknown state in Icarus with every
+       control output known
+     - release, outside CI
 
 Elaboration checks
 ==================
@@ -450,6 +458,73 @@ clean run spent 311 s of CPU time in Yosys, against 775 s before
      - ``check`` on the flattened design, ``bus_err_clear_i`` of
        ``u_lsu_data`` used but not driven
      - 728 s
+
+Netlist tests
+=============
+
+Two targets run the netlist that ``make synth`` writes for ``mvu_top``.
+``make netlist-test`` builds the top-level testbench on it with Verilator and
+runs ``top/top smoke 1``. ``make netlist-reset`` starts it from unknown state
+in Icarus with every input unknown, holds reset for 16 cycles, then drives the
+inputs to zero and releases reset. Every valid and ready output,
+``kill_done_o``, ``bus_err_irq_o`` and ``idle_o`` must be at its reset value
+from the second cycle of reset on, and these outputs and ``resp_o`` must have no unknown bit in
+the 16 cycles after it.
+
+Both read the cells from functional models that ``syn/cell_models.py`` writes
+from the ASAP7 Liberty files synthesis maps to (RVT, slow corner). We don't
+use the PDK's Verilog models, because their flops go through timing-check
+nets and UDPs that neither simulator evaluates the way the Liberty does. The
+register-file macro has its own model in ``syn/models``.
+
+Icarus takes the cells as modules. Verilator does not, because its module
+inlining takes time that grows with the square of the cell instances in one
+module (see the table below), and the whole design holds about 800,000 cells.
+The script therefore writes the netlist again with every cell replaced by its
+function in place, as one assignment per output and one ``always`` block per
+flop. Tie cells on a flop's set or clear are folded, so a reset flop reads
+``always @(posedge clk_i or negedge rst_ni)``. The generated C++ is compiled
+at ``-O0``, since the test runs for a few hundred cycles only.
+
+The two forms were measured on the netlist of ``mvu_fma`` alone, flattened to
+one module of 152,737 cells, by building it without a testbench on two cores
+of a shared machine. The C++ levels differ as listed, so the front end is the
+fair comparison.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 25 20
+
+   * - Form
+     - Verilator front end
+     - C++ build
+     - Peak memory
+   * - cells as modules, ``-O1``
+     - 302 s, of which 159 s inlining
+     - 370 s
+     - 2.5 GB
+   * - cells in place, ``-O0``
+     - 133 s
+     - 131 s
+     - 1.3 GB
+
+On the netlist of this build (795,178 cells and 44 register-file macros),
+both targets pass. ``make netlist-test`` wrote the netlist with its cells in
+place in 44 s. Verilator then built the testbench on it in 1,062 s (90 s
+elaboration, 517 s conversion and 381 s of C++ on two jobs) at a peak of
+6.4 GB, and ``top/top smoke 1`` ran its 628 cycles and 22 responses in 10 s.
+``make netlist-reset`` built in Icarus in 142 s at a peak of 9.3 GB and ran
+in 90 s. Verilator reports ``UNOPTFLAT`` on the output vector of the
+decoder and a few nets that feed it, because it orders a vector as one
+signal. Elaboration finds no combinational loop in the RTL.
+
+With ``NETLIST_UNIT=<unit>`` both targets take the netlist of
+``make synth-<unit>`` instead. ``netlist-test`` then runs it in place of that
+unit inside the RTL of the rest of the design, through a wrapper that keeps
+the RTL ports and streams each unpacked array port to the flat netlist port,
+which holds element 0 in its top bits. ``NETLIST_TEST`` picks another
+top-level test, for a unit that ``smoke`` does not reach. ``netlist-reset``
+checks the unit alone, on those of the outputs above that it has.
 
 Coverage
 ========
