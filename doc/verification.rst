@@ -526,6 +526,15 @@ which holds element 0 in its top bits. ``NETLIST_TEST`` picks another
 top-level test, for a unit that ``smoke`` does not reach. ``netlist-reset``
 checks the unit alone, on those of the outputs above that it has.
 
+Two units were run this way on this build. The netlist of ``mvu_issue``
+(32,904 cells) passes ``top/top smoke 1`` and the reset test. The netlist of
+``mvu_fma`` (152,755 cells) passes ``top/top fp_random 1``, 12,363 cycles
+and 744 responses, after a build of 384 s at a peak of 1.8 GB. To see that
+the test can fail, the ``mvu_issue`` netlist was run once with the set and
+clear of the flop that holds bit 0 of the issue queue's count swapped, so it
+leaves reset at one. ``smoke`` then fails in cycle 9 with a response out of
+order.
+
 Coverage
 ========
 
