@@ -524,12 +524,15 @@ unit inside the RTL of the rest of the design, through a wrapper that keeps
 the RTL ports and streams each unpacked array port to the flat netlist port,
 which holds element 0 in its top bits. ``NETLIST_TEST`` picks another
 top-level test, for a unit that ``smoke`` does not reach. ``netlist-reset``
-checks the unit alone, on those of the outputs above that it has.
+checks the unit alone, on those of the outputs above that it has and on every
+other ``*_valid_o`` and ``*_ready_o`` output, which must be known after
+reset. A unit with none of them fails.
 
 Two units were run this way on this build. The netlist of ``mvu_issue``
-(32,904 cells) passes ``top/top smoke 1`` and the reset test. The netlist of
-``mvu_fma`` (152,755 cells) passes ``top/top fp_random 1``, 12,363 cycles
-and 744 responses, after a build of 384 s at a peak of 1.8 GB. To see that
+(32,904 cells) passes ``top/top smoke 1`` and the reset test on six
+outputs. The netlist of ``mvu_fma`` (152,755 cells) passes
+``top/top fp_random 1``, 12,363 cycles and 744 responses, after a build of
+384 s at a peak of 1.8 GB, and the reset test on five outputs. To see that
 the test can fail, the ``mvu_issue`` netlist was run once with the set and
 clear of the flop that holds bit 0 of the issue queue's count swapped, so it
 leaves reset at one. ``smoke`` then fails in cycle 9 with a response out of

@@ -43,6 +43,15 @@ def main():
         if required not in names:
             sys.exit(f"netlist_reset_tb: {args.top} has no {required}")
     control = [name for name in CONTROL if name in names]
+
+    # A unit alone has handshakes of its own, which must be known after reset
+    checks = dict(CONTROL)
+    for _, _, name in port_list:
+        if re.search(r"_(valid|ready)_o$", name) and name not in checks:
+            checks[name] = None
+            control.append(name)
+    if not control:
+        sys.exit(f"netlist_reset_tb: {args.top} has none of the control outputs")
     missing = [name for name in CONTROL if name not in names and args.top == "mvu_top"]
     if missing:
         sys.exit(f"netlist_reset_tb: control outputs missing from the netlist: {' '.join(missing)}")
@@ -59,7 +68,7 @@ def main():
 
     lines += ["  task check_reset_values;"]
     for name in control:
-        value = CONTROL[name]
+        value = checks[name]
         if value is not None:
             lines.append(f"    if ({name} !== 1'b{value}) begin "
                          f"$display(\"in reset, cycle %0d: {name} = %b, expected {value}\", cycle, {name}); "
