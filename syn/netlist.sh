@@ -18,12 +18,12 @@ die() {
 timed() {
   local log=$1
   shift
-  /usr/bin/time -f '%e s, %M kB peak' -o "$log.time" "$@"
+  command time -f '%e s, %M kB peak' -o "$log.time" "$@"
 }
 
 [ -f "$netlist" ] || die "no netlist at $netlist (make synth or make synth-$top writes it)"
 [ -n "${FLOW_HOME:-}" ] && [ -d "$lib" ] || die "FLOW_HOME does not lead to the ASAP7 Liberty files"
-[ -x /usr/bin/time ] || die "GNU time is missing"
+[ -n "$(type -P time)" ] || die "GNU time is missing"
 mkdir -p "$out"
 
 # Cell models from the Liberty files that synthesis maps to (RVT, slow corner)
@@ -45,10 +45,10 @@ case $mode in
   test)
     test_name=${NETLIST_TEST:-smoke}
 
-    # Verilator's module inlining takes time quadratic in the instances of
-    # one module, which stalls on the flat netlist of the whole design. We
-    # write every cell as its function in place instead, so Verilator reads
-    # plain assignments and flops.
+    # Verilator's module inlining takes time quadratic in the cell instances
+    # of one module and stalled on the whole design. We write every cell as
+    # its function in place instead, so Verilator reads plain assignments and
+    # flops.
     echo "netlist-test: writing the netlist of $top with its cells in place"
     timed "$out/inline" python3 syn/cell_models.py "${libs[@]}" --inline "$netlist" \
       --out "$out/netlist_inline.v" || die "cells of $netlist not written in place"
