@@ -428,10 +428,7 @@ module mvu_seq
 
   `MVU_ASSERT(AgesConsistent, !age_error, clk_i, rst_ni)
   `MVU_ASSERT(LiveAgesOfTable, !live_older_error, clk_i, rst_ni)
-  `MVU_ASSERT(PointerOneHot,
-              $onehot0(pointer_of(
-                  valid_q, mem_q, prepass_done_q, fault_q, killed_q, moved_q, older_q
-              ).slots), clk_i, rst_ni)
+  `MVU_ASSERT(PointerOneHot, $onehot0(pointer_d.slots), clk_i, rst_ni)
   `MVU_ASSERT(PointerOfTable,
               pointer_of(
                   valid_q, mem_q, prepass_done_q, fault_q, killed_q, moved_q, older_q
