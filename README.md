@@ -134,7 +134,7 @@ the register header for software in `sw/mvu_csr.h`.
 | formal proofs | every task proved | 14 of 14 (2 full-size tasks run only with `FORMAL_FULL=1`) | `make formal` |
 | protocol models on the registered kill, commit and pre-pass rules | no counterexample | none (message model 106,674 states, memory-path model 57,532 states); each of the six decision variants gives its expected counterexample | `make model` |
 | mutants M02 and M09, equivalence with the design | proved equivalent or killed | both proved equivalent on this RTL (995 and 33 partitions) | `dv/mutants/prove.sh` |
-| top-level testbench speed | none | 21,651 cycles in 4.7 s of CPU (about 4,600 cycles per CPU-second) | `make test` (`top/top random 1`) |
+| top-level testbench speed | none | 20,936 cycles in 5.9 s of CPU (about 3,500 cycles per CPU-second, on a machine shared with other runs) | `make test` (`top/top random 1`) |
 | long random runs, 200,000 cycles each | no failure | `random`, `random_fault`, `random_units`, `random_units_fault`, `random_illegal` and `random_perm` passed, 206,711 to 222,944 cycles and 10,657 to 16,752 instructions each; `random_mem` failed at 430,657 cycles (known issue) | `make long` |
 | CI, `.ci/run` on a clean clone, 8 cores | 30 minutes | 1,492 s on a machine shared with other runs (lint 79 s, then elab 290 s, formal 82 s and coverage 986 s side by side, then mutants 423 s) | `.ci/run` |
 
@@ -152,22 +152,21 @@ budget is redesigned.
 
 | unit | cells | budget | worst setup slack |
 |---|---|---|---|
-| `mvu_issue` | 32,904 | 35,000 | +631 ps |
-| `mvu_seq` | 51,424 | 55,000 | +934 ps |
-| `mvu_vrf` | 106,186 | 100,000 | +520 ps |
-| `mvu_ialu` | 47,585 | 50,000 | +254 ps |
-| `mvu_imul` | 131,733 | 135,000 | +267 ps |
+| `mvu_issue` | 33,113 | 35,000 | +631 ps |
+| `mvu_seq` | 51,285 | 55,000 | +934 ps |
+| `mvu_vrf` | 106,292 | 100,000 | +491 ps |
+| `mvu_ialu` | 47,507 | 50,000 | +236 ps |
+| `mvu_imul` | 128,801 | 135,000 | +259 ps |
 | `mvu_fma` | 152,760 | 155,000 | +533 ps |
-| `mvu_fdiv` | 101,361 | 105,000 | +868 ps |
-| `mvu_perm` | 70,752 | 70,000 | +61 ps |
+| `mvu_fdiv` | 106,065 | 105,000 | +611 ps |
+| `mvu_perm` | 70,797 | 70,000 | +61 ps |
 | `mvu_lsu_addr` | 37,763 | 40,000 | +457 ps |
 | `mvu_lsu_data` | 66,443 | 65,000 | +527 ps |
 
-The `mvu_imul` row was measured one step before this RTL, before its last
-Booth-row change (that lane alone measured 23,052 cells, +976 ps), and the
-`mvu_fma` row before one unused assignment was removed. The other rows were
-measured on the RTL of this build, apart from the removal of two unused
-package constants.
+The `mvu_fma` row was measured before its dispatch ready was tied high and
+one unused assignment was removed, and the rows of the memory units before
+the removal of two unused package constants. The other rows were measured on
+the RTL of this build.
 
 `make synth` of the whole of `mvu_top` was run on the RTL of this build
 before the register file's operand copy and queue-head changes and the
@@ -214,21 +213,30 @@ Each line is a known gap of this build and its reason.
   entry behind it in the `unit/issue` bench (the proof's cover task reaches
   it), and a reset while a response is offered and not taken at the top
   level.
-- `mvu_vrf` is 106,186 cells, 6.2% past its budget of 100,000
+- `mvu_vrf` is 106,292 cells, 6.3% past its budget of 100,000
   (`make synth-mvu_vrf`). About 3,000 of them are buffers on operand fields
   that are constant zero because a requester never reads that operand, which
   the unit's ports force on it. `mvu_lsu_data` is 66,443 cells, 2.2% past
   65,000 and past the 60,000 that its area fix once aimed at, and `mvu_perm`
-  is 70,752, 1.1% past 70,000.
+  is 70,797, 1.1% past 70,000.
 - `mvu_perm` meets 400 MHz alone with only +61 ps, on the path from the
   operand input into the move engine's pack register (`make synth-mvu_perm`).
+- Channels between units with logic on both sides of the boundary remain:
+  the dispatch handshake, the chaining loop (`wr_done`, `vrf_rq_valid`,
+  `rq_ready`), the operand and write stalls (`opnd_ready`, `wr_ready`),
+  `rd_done`, the requests and writes of `mvu_perm`, the write ports of
+  `mvu_fma` and `mvu_imul` and the channels driven from logic in the memory
+  units. The architecture document lists them with the logic depth on each
+  side and what a register would cost. They were counted in gate levels of
+  each unit synthesized alone, and their delay across the boundary has not
+  been measured, because the whole design was not synthesized again.
 - `make synth` of the whole design was run on earlier RTL (see above) and not
   again on this build. On its netlist `make netlist-reset` failed on `resp_o`,
   which is fixed in the RTL but not rerun on a whole-design netlist.
 - `make pnr` has not completed on any unit. The first run, `mvu_perm_mask`
   (19,287 cells), was stopped after about 95 minutes of detailed routing at
   1,190 router DRC violations after its third iteration, with +97.6 ps setup
-  and +39.2 ps hold slack after global routing. `mvu_seq` (51,424 cells) has
+  and +39.2 ps hold slack after global routing. `mvu_seq` (51,285 cells) has
   no lane or engine module to lay out on its own and no depth to reduce, so
   its layout stops at the cell check. In this OpenROAD version
   `find_timing_paths` in `syn/report.tcl` appears to ignore `-corner`, so
