@@ -218,7 +218,11 @@ Each line is a known gap of this build and its reason.
   that are constant zero because a requester never reads that operand, which
   the unit's ports force on it. `mvu_lsu_data` is 66,443 cells, 2.2% past
   65,000 and past the 60,000 that its area fix once aimed at, and `mvu_perm`
-  is 70,797, 1.1% past 70,000.
+  is 70,797, 1.1% past 70,000. `mvu_fdiv` measured 106,065 cells, 1.0% past
+  105,000, and 104,802 cells on the RTL one step before, which differs only
+  outside its lanes. The difference lies in the lanes, so it is the spread
+  between synthesis runs, which also moved its worst slack from +487 ps to
+  +611 ps.
 - `mvu_perm` meets 400 MHz alone with only +61 ps, on the path from the
   operand input into the move engine's pack register (`make synth-mvu_perm`).
 - Channels between units with logic on both sides of the boundary remain:
