@@ -168,29 +168,36 @@ one unused assignment was removed, and the rows of the memory units before
 the removal of two unused package constants. The other rows were measured on
 the RTL of this build.
 
-`make synth` of the whole of `mvu_top` was run on the RTL of this build
-before the register file's operand copy and queue-head changes and the
-retire table's response gating. It gives 798,929 cells and a worst setup
-slack of +65 ps at the slow corner (in `mvu_ialu`), no failing endpoint among 69,837. The worst path that
-crosses a unit boundary starts at a register of `mvu_seq` and ends in
-`mvu_vrf` with +125 ps. Cells per unit there: `mvu_fma` 153,103, `mvu_imul`
-128,214, `mvu_vrf` 108,044, `mvu_fdiv` 103,493, `mvu_perm` 69,179,
-`mvu_lsu_data` 66,186, `mvu_seq` 50,851, `mvu_ialu` 48,177, `mvu_lsu_addr`
-38,050, `mvu_issue` 33,308, top level 324.
-The largest parts are the lanes of the FMA (143,495), the FP divide unit
-(91,853), the multiplier (92,439, with its divider 17,539) and the integer
-ALU (35,684), the register file's operand collectors (85,803), the
-sequencer's scoreboard (38,378), the memory units' own control (25,596 in
-`mvu_lsu_data`, 16,687 in `mvu_lsu_addr`) and their read stage (17,433) and
-walker (18,965), and the permutation unit's three engines (24,559, 24,543
-and 19,412).
+`make synth` of the whole of `mvu_top` was run on the RTL of the previous
+build, before the unit-boundary registers, the load commit rule and the
+segment beats of this one. It gives 795,222 cells and a worst setup slack of
++11 ps at the slow corner, no failing endpoint among 69,847. The worst path
+crosses a unit boundary: it starts at a fault bit of `mvu_seq`, runs through
+the commit pointer logic and ends in an operand collector of `mvu_vrf`. This
+build registers the commit pointer, the flush and the slot ages in `mvu_seq`
+for that reason. Cells per unit there: `mvu_fma` 152,994, `mvu_imul`
+128,214, `mvu_vrf` 104,956, `mvu_fdiv` 103,503, `mvu_perm` 68,395,
+`mvu_lsu_data` 66,533, `mvu_seq` 51,298, `mvu_ialu` 47,837, `mvu_lsu_addr`
+38,050, `mvu_issue` 33,118, top level 324. The largest parts are the lanes of
+the FMA (143,386), the FP divide unit (91,863), the multiplier (92,439, with
+its divider 17,539) and the integer ALU (35,344), the register file's operand
+collectors (82,573), the sequencer's scoreboard (38,825), the memory units'
+own control (25,943 in `mvu_lsu_data`, 16,687 in `mvu_lsu_addr`) and their
+read stage (17,433) and walker (18,965), and the permutation unit's three
+engines (24,302, 24,016 and 19,412).
 
-The netlist of that run left reset from unknown state in Icarus with every
-valid, ready, interrupt and idle output known and at its reset value, but
-with `resp_o` unknown while no response was offered (`make netlist-reset`).
-The retire table now drives the payload only with a response, and the same
-testbench generator on the netlist of `mvu_issue` alone then passes; the
-whole design has not been synthesized again since.
+### Netlist tests
+
+Both netlist tests pass on the netlist of that whole-design run (795,178
+cells and 44 register-file macros). `make netlist-test` writes every cell
+in place as its Liberty function and builds the netlist in Verilator in
+1,062 s at 6.4 GB, and `top/top smoke 1` passes on it in 628 cycles with 22
+responses. `make netlist-reset` builds it in Icarus in 142 s at 9.3 GB and
+leaves reset from unknown state with all 12 control outputs known,
+`resp_o` included. With `NETLIST_UNIT`, the netlist of one unit from
+`make synth-<unit>` runs inside the RTL of the rest: `mvu_fma` passes
+`top/top fp_random 1` and `mvu_issue` passes `top/top smoke 1` that way, and
+both leave reset with their control outputs known.
 
 ## Known issues
 
