@@ -152,10 +152,12 @@ synth-%: syn-copy-%
 # layout would take hours and most of the machine's memory
 pnr-%: syn-copy-%
 	rm -rf $(foreach dir,logs objects reports results,$(SYN_BUILD)/$(dir)/asap7/$*) \
-		$(SYN_BUILD)/pnr_$*.txt
+		$(SYN_BUILD)/pnr_$*.txt $(SYN_BUILD)/pnr_$*.skip
 	$(call ORFS,$*) DESIGN_SIZE="$(PNR_SIZE_$*)" synth
 	cells=$$(awk '/ cells$$/ { print $$1; exit }' $(SYN_BUILD)/reports/asap7/$*/base/synth_stat.txt); \
-	test $$cells -le 40000 || { echo "$*: $$cells cells, past 40,000 at this size"; exit 1; }
+	test -n "$$cells" || { echo "$*: no cell count in synth_stat.txt"; exit 1; }; \
+	test $$cells -le 40000 || { echo "not laid out, $$cells cells past 40,000" > $(SYN_BUILD)/pnr_$*.skip; \
+		echo "$*: $$cells cells, past 40,000 at this size"; exit 1; }
 	$(call ORFS,$*) DESIGN_SIZE="$(PNR_SIZE_$*)" finish
 	$(call ORFS,$*) DESIGN_SIZE="$(PNR_SIZE_$*)" run RUN_SCRIPT=$(CURDIR)/syn/report.tcl \
 		RUN_LOG_NAME_STEM=report REPORT_FILE=$(SYN_BUILD)/pnr_$*.txt

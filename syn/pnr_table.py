@@ -5,7 +5,8 @@ import sys
 from pathlib import Path
 
 # Results the flow leaves after each step, latest first
-STEPS = [("6_final.odb", "finished"), ("5_route.odb", "routed"), ("5_1_grt.odb", "global route"),
+STEPS = [("6_final.odb", "finished"), ("5_route.odb", "routed"), ("5_2_route.odb", "detailed route"),
+         ("5_1_grt.odb", "global route"),
          ("4_cts.odb", "cts"), ("3_place.odb", "placed"), ("2_floorplan.odb", "floorplan"),
          ("1_synth.odb", "synthesized")]
 CORNERS = ["WC", "BC"]
@@ -17,14 +18,42 @@ DRC = re.compile(r"^Router DRC violations: (\d+)$")
 UNROUTED = re.compile(r"^Unrouted nets: (\d+)$")
 CORNER = re.compile(r"^Corner (\w+): worst setup slack (-?\d+\.\d) ps, worst hold slack (-?\d+\.\d) ps$")
 VERDICT = re.compile(r"^(PASSED|FAILED)$")
+ROUTER_ITERATION = re.compile(r"Start (\d+)\w* optimization iteration")
+ROUTER_VIOLATIONS = re.compile(r"Number of violations = (\d+)\.")
 
 
 def step_reached(base, unit):
+    """Last step a run has finished, or why it was not laid out."""
+    skipped = base / f"pnr_{unit}.skip"
+    if skipped.exists():
+        return skipped.read_text().strip()
     results = base / "results" / "asap7" / unit / "base"
+    logs = base / "logs" / "asap7" / unit / "base"
     for name, step in STEPS:
         if (results / name).exists():
+            if name == "5_1_grt.odb":
+                return step + router_progress(logs)
             return step
     return "not started"
+
+
+def router_progress(logs):
+    """Violations after the last finished iteration of detailed routing"""
+    logs_found = [logs / name for name in ["5_2_route.log", "5_2_route.tmp.log"] if (logs / name).exists()]
+    if not logs_found:
+        return ""
+    iteration = None
+    finished = None
+    for line in logs_found[0].read_text(errors="replace").splitlines():
+        match = ROUTER_ITERATION.search(line)
+        if match:
+            iteration = int(match.group(1))
+        match = ROUTER_VIOLATIONS.search(line)
+        if match and iteration is not None:
+            finished = (iteration, int(match.group(1)))
+    if finished is None:
+        return ", detailed route started"
+    return f", detailed route at {finished[1]} DRC after iteration {finished[0]}"
 
 
 def read_report(path, unit):

@@ -117,8 +117,9 @@ foreach unit [lsort [dict keys $cells]] {
 }
 say
 
-# Setup at the slow corner, worst path to every endpoint
-set ends [find_timing_paths -path_delay max -corner WC \
+# Setup at the slow corner, worst path to every endpoint. A corner is a scene
+# in this OpenSTA, and -corner is only kept as an alias of -scenes.
+set ends [find_timing_paths -path_delay max -scenes WC \
   -group_path_count 1000000 -endpoint_path_count 1 -sort_by_slack]
 set unit_worst [dict create]
 set unit_failing [dict create]
@@ -203,8 +204,8 @@ if { $routed } {
     set failed 1
   }
   foreach corner $::env(CORNERS) {
-    set setup [worst_slack -corner $corner -max]
-    set hold [worst_slack -corner $corner -min]
+    set setup [worst_slack -scene $corner -max]
+    set hold [worst_slack -scene $corner -min]
     say [format "Corner %s: worst setup slack %.1f ps, worst hold slack %.1f ps" \
       $corner $setup $hold]
     if { $setup < 0 || $hold < 0 } {
@@ -215,8 +216,12 @@ if { $routed } {
   say
 }
 
-# Worst path in full
+# Worst paths in full: setup at the slow corner, and hold at the fast one
+# once the clock tree is there
 close $report
-report_checks -path_delay max -corner WC -fields {fanout} -digits 0 >> $::env(REPORT_FILE)
+report_checks -path_delay max -scenes WC -fields {fanout} -digits 0 >> $::env(REPORT_FILE)
+if { $routed } {
+  report_checks -path_delay min -scenes BC -fields {fanout} -digits 0 >> $::env(REPORT_FILE)
+}
 
 exit $failed
