@@ -1202,11 +1202,18 @@ module it repeats, by its engines, or at a reduced depth, because a layout of
    * - ``mvu_lsu_data``
      - the whole unit with a 16-entry reorder buffer (``ROB_DEPTH`` 16)
    * - ``mvu_seq``
-     - not laid out, because it has neither lanes nor a depth to reduce
+     - not laid out, because it has neither lanes nor a size parameter, and
+       its 51,424 cells are past 40,000
 
-The core is a square at 40 % utilization, and the register-file macros are
-placed with a 2 um halo. The clock tree is built by the flow, and every check
-after it uses the propagated clock.
+Every unit uses the same flow settings. The core is a square at 40 %
+utilization with a 2 um margin, and the register-file macros are placed with a
+2 um halo. Global placement aims at a density a fifth of the way from an even
+spread of the cells towards full rows (0.54 at 40 % utilization), which leaves
+the detailed router more room at the M1 pins than the platform's default of
+0.60. Setup and hold are repaired to 20 ps past zero, because repair works on
+global-route parasitics and the checks after routing use extracted ones. The
+clock tree is built by the flow, and every check after it uses the propagated
+clock.
 
 Port timing is the same for every unit. An input arrives at most 500 ps and
 at least 50 ps after the clock edge, and an output must be valid 500 ps
@@ -1224,7 +1231,16 @@ A layout passes when all of the following hold:
 * Setup and hold slack are zero or more at the slow corner (WC) and at the
   fast corner (BC), with the extracted parasitics.
 
+The detailed router starts out with thousands of violations, mostly
+end-of-line keep-outs on M2, and clears most of them in iteration 3, where it
+changes its cost settings. ``mvu_ialu_lane`` (8,238 cells) had 3,903
+violations after iteration 0, 702 after iteration 2, 16 after iteration 3 and
+none after iteration 4. Its whole layout took 67 minutes with two threads on a
+loaded machine and at most 3.3 GB of memory.
+
 ``make pnr-table`` reads each unit's report into one row (cells, area, setup
 and hold slack per corner, DRC count, unrouted nets). It fails when a report
 is missing, when a section of it is missing, or when it cannot parse a line,
-so a layout that did not finish never reads as a pass.
+so a layout that did not finish never reads as a pass. For a run that has not
+finished, the row gives the last step it completed and, during detailed
+routing, the violations left after the last iteration.

@@ -43,6 +43,16 @@ export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 
+# Placement and repair
+# The target density is set a fifth of the way from an even spread of the
+# cells over the core towards full rows (0.54 at 40 % utilization), below the
+# platform's 0.60, to leave the detailed router room at the M1 pins.
+export PLACE_DENSITY_LB_ADDON = 0.20
+# Timing is repaired 20 ps past zero, because the routed, extracted
+# parasitics differ from the global-route estimate that repair works on.
+export SETUP_SLACK_MARGIN = 20
+export HOLD_SLACK_MARGIN  = 20
+
 # Full-size netlist
 # The top is synthesized with its units kept as modules, so cell counts and
 # paths can be given per unit.
