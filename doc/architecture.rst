@@ -1232,8 +1232,8 @@ A layout passes when all of the following hold:
   fast corner (BC), with the extracted parasitics.
 
 The detailed router starts out with thousands of violations, mostly
-end-of-line keep-outs on M2, and clears most of them in iteration 3, where it
-changes its cost settings. ``mvu_ialu_lane`` (8,238 cells) had 3,903
+end-of-line keep-outs on M2, and clears most of them in iteration 3.
+``mvu_ialu_lane`` (8,238 cells) had 3,903
 violations after iteration 0, 702 after iteration 2, 16 after iteration 3 and
 none after iteration 4. Its whole layout took 67 minutes with two threads on a
 loaded machine and at most 3.3 GB of memory.
