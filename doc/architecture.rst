@@ -1203,7 +1203,7 @@ module it repeats, by its engines, or at a reduced depth, because a layout of
      - the whole unit with a 16-entry reorder buffer (``ROB_DEPTH`` 16)
    * - ``mvu_seq``
      - not laid out, because it has neither lanes nor a size parameter, and
-       its 51,424 cells are past 40,000
+       its 52,091 cells are past 40,000 (``make pnr-mvu_seq`` stops there)
 
 Every unit uses the same flow settings. The core is a square at 40 %
 utilization with a 2 um margin, and the register-file macros are placed with a
@@ -1236,7 +1236,9 @@ end-of-line keep-outs on M2, and clears most of them in iteration 3.
 ``mvu_ialu_lane`` (8,238 cells) had 3,903
 violations after iteration 0, 702 after iteration 2, 16 after iteration 3 and
 none after iteration 4. Its whole layout took 67 minutes with two threads on a
-loaded machine and at most 3.3 GB of memory.
+loaded machine and at most 3.3 GB of memory. ``mvu_perm_mask`` (19,228 cells)
+needed 6.4 GB and about 30 minutes per router iteration under the same load,
+with 8,246 violations after iteration 0 and 1,592 after iteration 1.
 
 ``make pnr-table`` reads each unit's report into one row (cells, area, setup
 and hold slack per corner, DRC count, unrouted nets). It fails when a report
