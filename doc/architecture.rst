@@ -432,7 +432,8 @@ Memory
      - lsu_data
      - ``mem_txn_t``
      - one contiguous physical byte run, mapped onto consecutive bytes of
-       its register group
+       its register group, or onto the field registers for a unit-stride
+       segment access
    * - ``lsu_kill_busy``
      - lsu_addr
      - issue
@@ -988,26 +989,19 @@ The store side has an issue ring of 8 runs, which a run leaves once its
 store data reads (``RQ_STD``) and its write bursts are decided, so the bursts
 can run that far ahead of the data reads.
 
-Strided, indexed and segment accesses leave ``mvu_lsu_addr`` as one run per
-active element, and a segment access as one run per active field element, in
-element order and within a segment in field order. Inactive elements get no
-run. For field f the run names the field's own register group (vd + f x EMUL,
+Strided and indexed accesses leave ``mvu_lsu_addr`` as one run per active
+element, and a strided or indexed segment access as one run per active field
+element, in element order and within a segment in field order. Inactive
+elements get no run. Unit-stride segment accesses are joined into longer runs
+(see the next section). For field f the run names the field's own register group (vd + f x EMUL,
 or vd + f for a fractional EMUL), so the data unit finds the mask bits of the
 group from the run alone. Each field element has its own translation buffer
 entry, so a fault in field f of segment i still sends the runs of fields 0
 to f - 1 of segment i before the closing run. A one-beat load run that falls
 in the 32-byte line its predecessor of the same load read last reuses that
-beat instead of reading again, so small strides and unit-stride segments read
-each line once. Single-element store runs give one AW per cycle until 16
+beat instead of reading again, so small strides read each line once. Single-element store runs give one AW per cycle until 16
 writes are open. The index and mask groups of these accesses are read by the
 pre-pass and released for WAR when the instruction completes.
-
-Unit-stride segment accesses should move whole beats, but they still take one
-run per field element. A segment store then writes one single-beat burst per
-field element, and a segment load writes each register group once for every
-field element in it, so ``vsseg4e32`` at vl 16 sends 64 write beats for 8
-lines and ``vlseg4e32`` makes 64 register writes for 8 groups
-(``unit/lsu segment_beats``).
 
 A load completes (``cpl`` on ``WP_LSD``) once every group has been written.
 A store completes once all its write beats have been sent, without waiting
@@ -1016,6 +1010,84 @@ tracking the outstanding write responses in ``mvu_lsu_data`` itself,
 independent of slots, because they still matter in three places: a younger
 overlapping load waits for them (below), ``idle_o`` stays low until they
 have arrived, and an error among them raises the bus-error interrupt.
+
+Unit-stride segment accesses
+----------------------------
+
+A unit-stride segment access covers one contiguous byte range, nf x EEW/8
+bytes per segment from the base, so we move it like a unit-stride access of
+the same bytes. The pre-pass still keeps one translation buffer entry per
+active field element. Faults, masks, ``vstart`` and fault-only-first trimming
+therefore resolve exactly as for the other segment accesses. The data-phase
+engine of ``mvu_lsu_addr`` joins the resolved entries of one instruction into
+one run while they stay physically contiguous. A joined run ends 16 lines
+after its first line, at a 4 KiB boundary, before an inactive segment, and at
+the instruction's last element, where the closing run is folded into it. Its
+bursts are then exactly those of a unit-stride access of the same bytes. Such
+a run has ``seg`` set in ``mem_txn_t`` and carries these fields:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Field
+     - Meaning
+   * - ``vreg``
+     - first register of field 0 (vd)
+   * - ``seg_nf``, ``seg_step``
+     - number of fields minus one, and log2 of the registers per field
+   * - ``seg_field``
+     - field of the run's first element
+   * - ``seg_first``, ``seg_last``
+     - byte offset, inside each field's register group, of the segment of the
+       first and of the last element
+   * - ``vrf_byte``
+     - register byte of the first element
+
+Both sides of ``mvu_lsu_data`` spread the fields through a field buffer, a RAM
+of 16 groups. Take the group number G of an element as its byte offset in the
+field's register group divided by 32. Entry {G bit 0, field} holds group G of
+a field, so the buffer holds two group numbers of every field at once.
+
+A segment load goes through the reorder buffer and the drain like any run.
+The merge then takes the beat on the buffer output one field element per
+cycle, rotates it onto its register lane with the rotator of the other runs
+and writes it into its entry under a byte mask. Each entry keeps the range of
+bytes written, since the elements of a field arrive in order and only
+masked-off elements can fall between them. When the elements move on to
+another group number, or the load closes, the entries of the finished group
+number leave in field order, one whole group write per cycle, while the next
+group number fills the other half. Every field of a group number that the
+access touches is written, with no byte enabled where a field has no element
+(the fields from a faulting field on in the last segment). The permission
+queue can then ask for the same groups in the same order, because a segment
+range in it stands for its group numbers times every field. For example
+``vlseg4e32.v v8, (a0)`` at vl 16 reads its 8 lines in one burst and writes
+the first groups of v8 to v11, then their second groups, eight writes in all.
+The groups leave out of ascending order, which the scoreboard's group masks
+allow (design review row S4).
+
+A segment store asks ``RQ_STD`` for the same groups in the same order, each
+read once and released for WAR at that read. ``mvu_lsu_store_beat`` takes them
+with their byte enables into its own field buffer, at most one group number
+ahead of the element it is gathering. Each write beat is gathered one field
+element per cycle: the entry is read, the element is shifted onto its memory
+lane by the shifter of the other runs and merged into the beat with its byte
+enables, and the beat is queued once its last element is in.
+
+A run that starts in a group number that the previous run of its
+instruction already touched, after a page boundary inside a segment for
+example, asks for that group number again neither on the permission side
+nor on the read side. The field buffers keep their state from one run of an
+instruction to the next.
+
+Spreading and gathering take one field element per cycle, the rate of the
+pre-pass, which also walks one field element per cycle. A segment access at
+EEW 8 thus moves about one byte per cycle, while the bus and the register
+file see only whole beats and whole groups. Strided and indexed segment
+accesses still go one run per field element. ``unit/lsu segment_beats`` and
+``unit/lsu segment_layout`` count beats, bursts and register writes against
+the layout of the specification for every field count and EEW.
 
 Ordering
 --------

@@ -106,6 +106,7 @@ module mvu_lsu_addr
   logic [InsnDepth-1:0] insn_elem_q;
   logic [InsnDepth-1:0] insn_indexed_q;
   logic [InsnDepth-1:0] insn_ordered_q;
+  logic [InsnDepth-1:0] insn_seg_q;
   logic [2:0] insn_nf_q[InsnDepth];
   vsew_e insn_index_eew_q[InsnDepth];
   logic [VREG_W-1:0] insn_index_reg_q[InsnDepth];
@@ -354,8 +355,8 @@ module mvu_lsu_addr
   end
 
   // Data-phase address engine
-  logic data_send, send_last;
-  insn_idx_t send_insn;
+  logic data_send, data_close;
+  insn_idx_t send_insn, close_insn;
 
   mvu_lsu_addr_send #(
       .TB_DEPTH(TB_DEPTH)
@@ -369,6 +370,7 @@ module mvu_lsu_addr
       .insn_sent_i    (insn_sent_q),
       .insn_elem_i    (insn_elem_q),
       .insn_ordered_i (insn_ordered_q),
+      .insn_seg_i     (insn_seg_q),
       .insn_nf_i      (insn_nf_q),
       .insn_reg_step_i(insn_reg_step_q),
       .tb_head_o      (tb_head),
@@ -380,7 +382,8 @@ module mvu_lsu_addr
       .res_huge_i     (res_huge),
       .send_o         (data_send),
       .send_insn_o    (send_insn),
-      .send_last_o    (send_last),
+      .close_o        (data_close),
+      .close_insn_o   (close_insn),
       .txn_valid_o    (txn_valid_o),
       .txn_ready_i    (txn_ready_i),
       .txn_o          (txn_o)
@@ -472,9 +475,9 @@ module mvu_lsu_addr
       end
       if (data_send) begin
         insn_sent_q[send_insn] <= 1'b1;
-        if (send_last) begin
-          insn_closed_q[send_insn] <= 1'b1;
-        end
+      end
+      if (data_close) begin
+        insn_closed_q[close_insn] <= 1'b1;
       end
     end
   end
@@ -491,6 +494,7 @@ module mvu_lsu_addr
       insn_ordered_q[insn_tail_q[InsnIdxW-1:0]] <=
           disp_i.uop.mem.mop == MOP_INDEX_O && disp_i.uop.op == OP_W'(LSU_LOAD);
       insn_nf_q[insn_tail_q[InsnIdxW-1:0]] <= new_elem ? disp_i.uop.mem.nf : '0;
+      insn_seg_q[insn_tail_q[InsnIdxW-1:0]] <= new_elem && disp_i.uop.mem.mop == MOP_UNIT;
       insn_index_eew_q[insn_tail_q[InsnIdxW-1:0]] <= disp_i.uop.mem.eew;
       insn_index_reg_q[insn_tail_q[InsnIdxW-1:0]] <= disp_i.uop.vs2;
       insn_reg_step_q[insn_tail_q[InsnIdxW-1:0]] <= new_emul[3] ? 2'd0 :

@@ -1,9 +1,13 @@
 // Data-phase engine of the address unit. We take translation buffer runs
 // from the head in order once they have resolved, drop those of dead or
 // flushed instructions and turn the rest into physical byte runs for
-// mvu_lsu_data, one per field element for strided, indexed and segment
-// accesses. The head may be the run resolving in this cycle, in which case its
-// translation is taken straight from the resolution.
+// mvu_lsu_data, one per field element for strided and indexed accesses. The
+// field elements of a unit-stride segment access are joined into one run
+// while they stay physically contiguous, for at most 16 lines and never past
+// a 4 KiB boundary, so its read or write bursts are those of a unit-stride
+// access of the same bytes. The head
+// may be the run resolving in this cycle, in which case its translation is
+// taken straight from the resolution.
 `include "mvu_assert.svh"
 
 module mvu_lsu_addr_send
@@ -26,6 +30,7 @@ module mvu_lsu_addr_send
     input  logic      [NUM_SLOTS-1:0] insn_sent_i,
     input  logic      [NUM_SLOTS-1:0] insn_elem_i,
     input  logic      [NUM_SLOTS-1:0] insn_ordered_i,
+    input  logic      [NUM_SLOTS-1:0] insn_seg_i,
     input  logic      [          2:0] insn_nf_i      [NUM_SLOTS],
     input  logic      [          1:0] insn_reg_step_i[NUM_SLOTS],
     output logic      [   TbPtrW-1:0] tb_head_o,
@@ -38,10 +43,11 @@ module mvu_lsu_addr_send
     input logic        [ PPN_W-1:0] res_ppn_i,
     input logic                     res_huge_i,
 
-    // Head run leaving the buffer
+    // Head run leaving the buffer, and the last run of an instruction sent
     output logic              send_o,
     output logic [SLOT_W-1:0] send_insn_o,
-    output logic              send_last_o,
+    output logic              close_o,
+    output logic [SLOT_W-1:0] close_insn_o,
 
     // Physical runs to the data unit
     output logic     txn_valid_o,
@@ -79,7 +85,7 @@ module mvu_lsu_addr_send
   tb_entry_t head_entry;
   lsu_insn_t head_insn;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic data_go, data_drop, data_send, head_resolving;
+  logic data_go, data_drop, data_send, head_resolving, head_out_any;
   tb_outcome_e head_outcome;
   logic [PPN_W-1:0] head_ppn;
   logic head_huge;
@@ -99,16 +105,16 @@ module mvu_lsu_addr_send
       insn_dead_i[head_entry.insn] || slot_flushed(
       flush_i, head_insn.slot
   ));
-  assign data_send = data_go && !data_drop && (!txn_valid_q || txn_ready_i);
 
   // Field element of an element run: element index above the field bits
-  logic head_elem;
+  logic head_elem, head_seg;
   logic [1:0] head_field_bits;
   logic [VL_W-1:0] head_index;
   logic [2:0] head_field;
   logic [VREG_W-1:0] head_field_reg;
 
   assign head_elem = insn_elem_i[head_entry.insn];
+  assign head_seg = insn_seg_i[head_entry.insn];
   assign head_field_bits = field_bits(insn_nf_i[head_entry.insn]);
   assign head_index = head_entry.first_elem >> head_field_bits;
   assign head_field = 3'(head_entry.first_elem) & 3'((4'd1 << head_field_bits) - 1'b1);
@@ -137,7 +143,7 @@ module mvu_lsu_addr_send
           VRF_BYTE_W'(scale(head_entry.first_elem, head_insn.eew));
       txn_new.last = head_entry.last;
       if (head_elem) begin
-        txn_new.vreg = head_field_reg;
+        txn_new.vreg = head_seg ? head_insn.vreg : head_field_reg;
         txn_new.nbytes = TXN_BYTES_W'(1) << head_insn.eew;
         txn_new.vrf_byte = VRF_BYTE_W'({head_field_reg, 6'b0}) +
             VRF_BYTE_W'(scale(head_index, head_insn.eew));
@@ -145,6 +151,77 @@ module mvu_lsu_addr_send
       end
     end else begin
       txn_new.last = 1'b1;
+    end
+    txn_new.seg = head_seg;
+    txn_new.seg_nf = insn_nf_i[head_entry.insn];
+    txn_new.seg_step = insn_reg_step_i[head_entry.insn];
+    txn_new.seg_field = head_field;
+    txn_new.seg_first = SEG_OFFSET_W'(scale(head_index, head_insn.eew));
+    txn_new.seg_last = SEG_OFFSET_W'(scale(head_index, head_insn.eew));
+  end
+
+  // Segment run being joined
+  logic join_valid_q, join_full_q;
+  logic [SLOT_W-1:0] join_insn_q;
+  mem_txn_t join_q;
+  logic [PADDR_W-1:0] join_end_q, new_end;
+  logic join_dead, join_leave, out_free, start_full, join_full;
+  logic head_live, head_join, head_fold, head_start;
+
+  assign head_live = data_go && !data_drop;
+  assign out_free = !txn_valid_q || txn_ready_i;
+  assign new_end = txn_new.addr + PADDR_W'(txn_new.nbytes);
+
+  // A joined run ends at the line where a unit-stride burst would end
+  assign start_full = txn_new.last || new_end[11:0] == '0;
+  assign join_full = start_full ||
+      (new_end[4:0] == '0 && new_end[9:5] - join_q.addr[9:5] == 5'd16);
+  assign join_dead = insn_dead_i[join_insn_q] || slot_flushed(flush_i, join_q.slot);
+
+  // A closing run folds into the joined run of its instruction
+  always_comb begin
+    logic same;
+    same = join_valid_q && !join_full_q && !join_dead && join_insn_q == head_entry.insn;
+    head_join = head_live && head_seg && head_outcome == TB_MOVE && same &&
+        join_end_q == txn_new.addr;
+    head_fold = head_live && head_seg && head_outcome != TB_MOVE && same;
+  end
+
+  assign join_leave = join_valid_q && !join_dead && out_free &&
+      (join_full_q || (head_live && !head_join && !head_fold));
+  assign head_start = head_live && head_seg && head_outcome == TB_MOVE && !head_join &&
+      (!join_valid_q || join_leave || join_dead);
+  assign head_out_any = head_live && !head_join && !head_fold &&
+      !(head_seg && head_outcome == TB_MOVE) && (!join_valid_q || join_dead) && out_free;
+  assign data_send = head_join || head_fold || head_start || head_out_any;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      join_valid_q <= 1'b0;
+      join_full_q <= 1'b0;
+      join_insn_q <= '0;
+      join_q <= '0;
+      join_end_q <= '0;
+    end else begin
+      if (head_start || head_join) begin
+        join_end_q <= new_end;
+      end
+      if (head_start) begin
+        join_valid_q <= 1'b1;
+        join_full_q <= start_full;
+        join_insn_q <= head_entry.insn;
+        join_q <= txn_new;
+      end else if (head_join) begin
+        join_full_q <= join_full;
+        join_q.nbytes <= join_q.nbytes + txn_new.nbytes;
+        join_q.seg_last <= txn_new.seg_last;
+        join_q.last <= txn_new.last;
+      end else if (head_fold) begin
+        join_full_q <= 1'b1;
+        join_q.last <= 1'b1;
+      end else if (join_leave || join_dead) begin
+        join_valid_q <= 1'b0;
+      end
     end
   end
 
@@ -161,7 +238,10 @@ module mvu_lsu_addr_send
     if (!rst_ni) begin
       txn_valid_q <= 1'b0;
       txn_q <= '0;
-    end else if (data_send) begin
+    end else if (join_leave) begin
+      txn_valid_q <= 1'b1;
+      txn_q <= join_q;
+    end else if (head_out_any) begin
       txn_valid_q <= 1'b1;
       txn_q <= txn_new;
     end else if (txn_ready_i) begin
@@ -172,7 +252,8 @@ module mvu_lsu_addr_send
   assign tb_head_o = tb_head_q;
   assign send_o = data_send;
   assign send_insn_o = head_entry.insn;
-  assign send_last_o = txn_new.last;
+  assign close_o = join_leave ? join_q.last : head_out_any && txn_new.last;
+  assign close_insn_o = join_leave ? join_insn_q : head_entry.insn;
   assign txn_valid_o = txn_valid_q;
   assign txn_o = txn_q;
 
@@ -182,5 +263,7 @@ module mvu_lsu_addr_send
   `MVU_ASSERT(HeadNotPastResolve, data_send || data_drop |-> tb_head_q != tb_res_i || res_go_i,
               clk_i, rst_ni)
   `MVU_ASSERT(SendResolvedRun, send_o |-> head_outcome inside {TB_MOVE, TB_END}, clk_i, rst_ni)
+  `MVU_ASSERT(OneRunOut, !(join_leave && head_out_any), clk_i, rst_ni)
+  `MVU_ASSERT(JoinedRunBounded, join_valid_q |-> join_q.nbytes <= TXN_BYTES_W'(512), clk_i, rst_ni)
 
 endmodule

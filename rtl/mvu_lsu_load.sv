@@ -94,7 +94,9 @@ module mvu_lsu_load
   typedef logic [IssueIdxW-1:0] issue_idx_t;
   typedef logic [LSU_INSN_W-1:0] entry_t;
 
-  // Groups a load still needs permission for, one range of runs in a row
+  // Groups a load still needs permission for, one range of runs in a row. A
+  // segment range counts the groups of field 0 and stands for the same
+  // groups of every field.
   typedef struct packed {
     entry_t               entry;
     logic [LSU_TAG_W-1:0] tag;
@@ -102,6 +104,9 @@ module mvu_lsu_load
     logic [GroupW-1:0]    first_group;
     logic [GroupW-1:0]    last_group;
     logic                 last;
+    logic                 seg;
+    logic [2:0]           nf;
+    logic [1:0]           step;
   } perm_item_t;
 
   function automatic logic [BeatW-1:0] beats_of(input logic [4:0] offset,
@@ -251,7 +256,7 @@ module mvu_lsu_load
   // Reorder buffer drain and merge
   logic   run_retire;
   entry_t run_retire_entry;
-  logic group_valid, group_pop, group_write, group_done;
+  logic group_valid, group_pop, group_write, group_done, group_final;
   logic [GroupW-1:0] group_index;
   logic [GROUP_W-1:0] group_data;
   logic [GROUP_BYTES-1:0] group_bytes;
@@ -285,6 +290,7 @@ module mvu_lsu_load
       .group_pop_i       (group_pop),
       .group_write_o     (group_write),
       .group_done_o      (group_done),
+      .group_final_o     (group_final),
       .group_index_o     (group_index),
       .group_data_o      (group_data),
       .group_bytes_o     (group_bytes),
@@ -300,20 +306,54 @@ module mvu_lsu_load
   logic perm_extend, perm_push;
 
   assign push_last_byte = run_i.vrf_byte + VRF_BYTE_W'(run_i.nbytes) - 1'b1;
-  assign push_first_group = GroupW'(run_i.vrf_byte >> 5);
-  assign push_last_group = GroupW'(push_last_byte >> 5);
   assign perm_newest = PermIdxW'(perm_tail_q - 1'b1);
   assign perm_extend = (perm_tail_q - perm_head_q) >= PermPtrW'(2) &&
       perm_q[perm_newest].tag == push_tag && perm_q[perm_newest].vreg == run_i.vreg &&
       (push_first_group == perm_q[perm_newest].last_group ||
        push_first_group == perm_q[perm_newest].last_group + 1'b1);
-  assign perm_push = run_push && run_i.nbytes != '0;
+
+  // A segment run asks for every field of each group it touches. Its first
+  // group was already asked for when the previous run of the load ended in it.
+  logic seg_seen_q;
+  logic [2:0] seg_group_q;
+  logic [2:0] seg_first, seg_last;
+  logic seg_covered;
+
+  assign seg_first = run_i.seg_first[7:5];
+  assign seg_last = run_i.seg_last[7:5];
+  assign seg_covered = !run_i.first && seg_seen_q && seg_group_q == seg_first;
+
+  always_comb begin
+    push_first_group = GroupW'(run_i.vrf_byte >> 5);
+    push_last_group  = GroupW'(push_last_byte >> 5);
+    if (run_i.seg) begin
+      push_first_group = {run_i.vreg, 1'b0} + GroupW'(seg_first) + GroupW'(seg_covered);
+      push_last_group  = {run_i.vreg, 1'b0} + GroupW'(seg_last);
+    end
+  end
+
+  assign perm_push = run_push && run_i.nbytes != '0 &&
+      !(run_i.seg && seg_covered && seg_first == seg_last);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seg_seen_q  <= 1'b0;
+      seg_group_q <= '0;
+    end else if (run_push && run_i.seg && run_i.nbytes != '0) begin
+      seg_seen_q  <= 1'b1;
+      seg_group_q <= seg_last;
+    end else if (run_push && run_i.first) begin
+      seg_seen_q <= 1'b0;
+    end
+  end
 
   // Permission requests, one per group in write order
   perm_item_t perm_item;
   logic perm_active, perm_skip, perm_issue, perm_repeat, perm_item_done;
   logic perm_started_q;
-  logic [GroupW-1:0] perm_group_q, perm_group;
+  logic [GroupW-1:0] perm_group_q, perm_group, perm_ask;
+  logic [2:0] perm_field_q;
+  logic perm_group_end;
   logic perm_last_valid_q;
   logic [GroupW-1:0] perm_last_group_q;
   logic [LSU_TAG_W-1:0] perm_last_tag_q;
@@ -326,11 +366,13 @@ module mvu_lsu_load
   // A flushed load's entry can be reused before we pass its last ranges
   assign perm_skip = !entry_live[perm_item.entry] || lq_tag_q[perm_item.entry] != perm_item.tag;
   assign perm_group = perm_started_q ? perm_group_q : perm_item.first_group;
-  assign perm_repeat = perm_last_valid_q && perm_last_group_q == perm_group &&
+  assign perm_ask = perm_group + (GroupW'(perm_field_q) << (perm_item.step + 1'b1));
+  assign perm_group_end = !perm_item.seg || perm_field_q == perm_item.nf;
+  assign perm_repeat = !perm_item.seg && perm_last_valid_q && perm_last_group_q == perm_group &&
       perm_last_tag_q == perm_item.tag;
   assign perm_issue = perm_active && !perm_skip && !perm_repeat && (!lw_rq_valid_q || lw_rq_ready_i);
   assign perm_item_done = perm_active && (perm_skip ||
-      ((perm_issue || perm_repeat) && perm_group == perm_item.last_group));
+      ((perm_issue || perm_repeat) && perm_group == perm_item.last_group && perm_group_end));
 
   // Register file writes
   logic write_live, write_stale_opnd, write_go, write_needs_move;
@@ -514,7 +556,10 @@ module mvu_lsu_load
           vreg: run_i.vreg,
           first_group: push_first_group,
           last_group: push_last_group,
-          last: run_i.last
+          last: run_i.last,
+          seg: run_i.seg,
+          nf: run_i.seg_nf,
+          step: run_i.seg_step
       };
     end
   end
@@ -524,6 +569,7 @@ module mvu_lsu_load
     if (!rst_ni) begin
       perm_started_q <= 1'b0;
       perm_group_q <= '0;
+      perm_field_q <= '0;
       perm_last_valid_q <= 1'b0;
       perm_last_group_q <= '0;
       perm_last_tag_q <= '0;
@@ -539,17 +585,17 @@ module mvu_lsu_load
         lw_rq_valid_q <= 1'b1;
         lw_rq_q <= '0;
         lw_rq_q.slot <= lq_slot_q[perm_item.entry];
-        lw_rq_q.ctx <= {perm_item.tag, (CTX_W - LSU_TAG_W)'(perm_group)};
+        lw_rq_q.ctx <= {perm_item.tag, (CTX_W - LSU_TAG_W)'(perm_ask)};
         lw_rq_q.mask_valid <= lq_masked_q[perm_item.entry];
         lw_rq_q.mask_base <= group_first_elem(
             perm_group, perm_item.vreg, lq_eew_q[perm_item.entry]
         );
         lw_rq_q.mask_last <= lq_masked_q[perm_item.entry] && perm_item.last &&
-            perm_group == perm_item.last_group;
+            perm_group == perm_item.last_group && perm_group_end;
         lw_rq_q.dst_valid <= 1'b1;
-        lw_rq_q.dst_group <= perm_group;
+        lw_rq_q.dst_group <= perm_ask;
         perm_last_valid_q <= 1'b1;
-        perm_last_group_q <= perm_group;
+        perm_last_group_q <= perm_ask;
         perm_last_tag_q <= perm_item.tag;
       end else if (lw_rq_ready_i || lw_rq_flushed) begin
         // A request of a flushed slot is withdrawn, as the sequencer drops that slot
@@ -557,9 +603,15 @@ module mvu_lsu_load
       end
       if (perm_item_done) begin
         perm_started_q <= 1'b0;
+        perm_field_q   <= '0;
+      end else if (perm_issue && !perm_group_end) begin
+        perm_started_q <= 1'b1;
+        perm_group_q   <= perm_group;
+        perm_field_q   <= perm_field_q + 1'b1;
       end else if (perm_issue || (perm_active && perm_repeat)) begin
         perm_started_q <= 1'b1;
         perm_group_q   <= perm_group + 1'b1;
+        perm_field_q   <= '0;
       end
 
       if (write_go && group_write) begin
@@ -575,7 +627,7 @@ module mvu_lsu_load
         ) : '1);
         // A group is final once its top byte is written or the load closes.
         // Segment runs come back to a field's group until then.
-        wr_q.last <= group_done || group_bytes[GROUP_BYTES-1];
+        wr_q.last <= group_done || group_final || group_bytes[GROUP_BYTES-1];
         wr_entry_q <= group_entry;
       end else if (wr_ready_i) begin
         wr_valid_q <= 1'b0;

@@ -2,7 +2,10 @@
 // slot their burst reserved, and we drain it in run order, one beat a cycle,
 // reading each run from the run ring RAM. Each beat is rotated onto its
 // register bytes and merged into groups, which queue for the permission check
-// and the register file write.
+// and the register file write. A segment run is taken one field element a
+// cycle instead, into a field buffer of two groups per field. Once the
+// elements move on to the next groups, or the load closes, the groups of
+// every field leave the buffer in field order, one a cycle.
 `include "mvu_assert.svh"
 
 module mvu_lsu_load_merge
@@ -48,6 +51,7 @@ module mvu_lsu_load_merge
     input  logic                   group_pop_i,
     output logic                   group_write_o,
     output logic                   group_done_o,
+    output logic                   group_final_o,
     output logic [GROUP_IDX_W-1:0] group_index_o,
     output logic [    GROUP_W-1:0] group_data_o,
     output logic [GROUP_BYTES-1:0] group_bytes_o,
@@ -63,12 +67,19 @@ module mvu_lsu_load_merge
 
   // What the drain and the merge need of a run
   typedef struct packed {
-    logic [4:0]             addr_low;
-    logic [TXN_BYTES_W-1:0] nbytes;
-    logic [VRF_BYTE_W-1:0]  vrf_byte;
-    logic                   last;
-    entry_t                 entry;
-    logic [LSU_TAG_W-1:0]   tag;
+    logic [4:0]              addr_low;
+    logic [TXN_BYTES_W-1:0]  nbytes;
+    logic [VRF_BYTE_W-1:0]   vrf_byte;
+    logic                    last;
+    entry_t                  entry;
+    logic [LSU_TAG_W-1:0]    tag;
+    logic                    seg;
+    vsew_e                   eew;
+    logic [VREG_W-1:0]       vreg;
+    logic [2:0]              nf;
+    logic [1:0]              step;
+    logic [2:0]              field;
+    logic [SEG_OFFSET_W-1:0] seg_first;
   } ring_run_t;
 
   // Beat leaving the reorder buffer, or the end of a run without beats
@@ -87,6 +98,7 @@ module mvu_lsu_load_merge
   typedef struct packed {
     logic                   write;
     logic                   done;
+    logic                   closed;
     logic [GroupW-1:0]      group;
     logic [GROUP_W-1:0]     data;
     logic [GROUP_BYTES-1:0] bytes;
@@ -146,7 +158,14 @@ module mvu_lsu_load_merge
           vrf_byte: run_push_data_i.vrf_byte,
           last: run_push_data_i.last,
           entry: run_push_entry_i,
-          tag: run_push_tag_i
+          tag: run_push_tag_i,
+          seg: run_push_data_i.seg,
+          eew: run_push_data_i.eew,
+          vreg: run_push_data_i.vreg,
+          nf: run_push_data_i.seg_nf,
+          step: run_push_data_i.seg_step,
+          field: run_push_data_i.seg_field,
+          seg_first: run_push_data_i.seg_first
       };
 
   mvu_ram_1r1w #(
@@ -243,8 +262,29 @@ module mvu_lsu_load_merge
   assign merge_tag   = merge_run.tag;
   assign merge_live  = entry_live_i[merge_entry] && entry_tag_i[merge_entry] == merge_tag;
 
+  // Field element of a segment run: its field, its byte in the field's
+  // register group, its lane in the beat and the run's bytes left
+  logic sg_started_q;
+  logic [2:0] sg_field_q, sg_field;
+  logic [SEG_OFFSET_W-1:0] sg_off_q, sg_off;
+  logic [4:0] sg_lane_q, sg_lane;
+  logic [TXN_BYTES_W-1:0] sg_left_q, sg_left;
+  logic [3:0] sg_size;
+  logic [5:0] sg_lane_end;
+  logic [2:0] sg_group;
+  logic seg_beat;
+
+  assign seg_beat = beat_valid && merge_live && merge_run.seg && !finish_q;
+  assign sg_field = sg_started_q ? sg_field_q : merge_run.field;
+  assign sg_off = sg_started_q ? sg_off_q : merge_run.seg_first;
+  assign sg_lane = sg_started_q ? sg_lane_q : merge_run.addr_low;
+  assign sg_left = sg_started_q ? sg_left_q : merge_run.nbytes;
+  assign sg_size = 4'd1 << merge_run.eew;
+  assign sg_lane_end = 6'(sg_lane) + 6'(sg_size);
+  assign sg_group = sg_off[7:5];
+
   always_comb begin
-    rotate = merge_run.vrf_byte[4:0] - merge_run.addr_low;
+    rotate = merge_run.seg ? sg_off[4:0] - sg_lane : merge_run.vrf_byte[4:0] - merge_run.addr_low;
     dest_next = DestW'(merge_run.vrf_byte) + (DestW'(beat_head.meta.beat) << 5) + DestW'(32) -
         DestW'(merge_run.addr_low);
     group_high = GroupW'(dest_next >> 5);
@@ -267,7 +307,7 @@ module mvu_lsu_load_merge
   // Merge decisions. A beat may close the group held (its lower part lands in
   // a later group) or close the group its lower part completes (its upper
   // part starts the next one); when both happen the beat waits a cycle.
-  logic group_ready;
+  logic group_ready, main_ready;
   logic emit;
   group_item_t emit_item;
   logic acc_next_valid;
@@ -275,6 +315,7 @@ module mvu_lsu_load_merge
   logic [GROUP_W-1:0] acc_next_data;
   logic [GROUP_BYTES-1:0] acc_next_bytes;
   logic finish_next;
+  logic main_pop;
 
   // Every byte that leaves or stays comes either from the held group or from
   // the rotated beat, so the decisions pick bytes and one mux each builds the
@@ -288,7 +329,7 @@ module mvu_lsu_load_merge
     logic [GROUP_BYTES-1:0] step_bytes;
     logic close_held, close_low, closing;
 
-    beat_pop = 1'b0;
+    main_pop = 1'b0;
     emit = 1'b0;
     emit_item = '0;
     emit_item.entry = merge_entry;
@@ -316,15 +357,15 @@ module mvu_lsu_load_merge
       emit_item.done  = 1'b1;
       emit_item.group = acc_group_q;
       emit_item.bytes = acc_bytes_q;
-      if (group_ready) begin
+      if (main_ready) begin
         emit = 1'b1;
         finish_next = 1'b0;
         acc_next_valid = 1'b0;
       end
     end else if (beat_valid && !merge_live) begin
-      beat_pop = 1'b1;
+      main_pop = 1'b1;
       acc_next_valid = 1'b0;
-    end else if (beat_valid && group_ready) begin
+    end else if (beat_valid && main_ready && !merge_run.seg) begin
       if (close_held && close_low) begin
         emit = 1'b1;
         emit_item.write = 1'b1;
@@ -332,7 +373,7 @@ module mvu_lsu_load_merge
         emit_item.bytes = acc_bytes_q;
         acc_next_valid = 1'b0;
       end else begin
-        beat_pop = 1'b1;
+        main_pop = 1'b1;
         if (close_held) begin
           emit = 1'b1;
           emit_item.write = 1'b1;
@@ -390,6 +431,247 @@ module mvu_lsu_load_merge
         (data_rotated & byte_expand(acc_from_beat));
   end
 
+
+  // Field buffer. Entry {group bit 0, field} holds one group of a field, and
+  // the bytes written so far form one range per entry, since the elements of
+  // a field come in order and only masked-off elements fall between them.
+  localparam int unsigned FieldEntries = 16;
+
+  typedef logic [3:0] fb_idx_t;
+
+  logic [FieldEntries-1:0] fb_valid_q;
+  logic [4:0] fb_low_q[FieldEntries];
+  logic [5:0] fb_high_q[FieldEntries];
+
+  // Load and group the buffer is filling
+  logic buf_valid_q;
+  entry_t buf_entry_q;
+  logic [LSU_TAG_W-1:0] buf_tag_q;
+  logic [2:0] buf_group_q, buf_nf_q;
+  logic [1:0] buf_step_q;
+  logic [VREG_W-1:0] buf_vreg_q;
+
+  // Closing of a segment load once its last element is in
+  logic close_q;
+  entry_t close_entry_q;
+  logic [LSU_TAG_W-1:0] close_tag_q;
+
+  // Emission of the groups of one group number, field by field
+  logic em_active_q, em_out_valid_q, em_done_q, em_out_last_q;
+  logic [2:0] em_group_q, em_field_q, em_out_field_q, em_nf_q;
+  logic [1:0] em_step_q;
+  logic [VREG_W-1:0] em_vreg_q;
+  entry_t em_entry_q;
+  logic [LSU_TAG_W-1:0] em_tag_q;
+
+  logic em_busy, em_live, em_read, em_push, em_start, em_start_done;
+  logic buf_mine, buf_live, close_live;
+  logic sg_write, seg_pop, seg_done_emit, buf_claim, run_done_seg;
+  fb_idx_t sg_entry, em_out_entry;
+  logic [GROUP_W-1:0] fb_data;
+  group_item_t em_item;
+
+  assign em_busy = em_active_q || em_out_valid_q;
+  assign em_live = entry_live_i[em_entry_q] && entry_tag_i[em_entry_q] == em_tag_q;
+  assign buf_live = entry_live_i[buf_entry_q] && entry_tag_i[buf_entry_q] == buf_tag_q;
+  assign close_live = entry_live_i[close_entry_q] && entry_tag_i[close_entry_q] == close_tag_q;
+  assign buf_mine = buf_valid_q && buf_entry_q == merge_entry && buf_tag_q == merge_tag;
+  assign sg_entry = {sg_group[0], sg_field};
+  assign em_out_entry = {em_group_q[0], em_out_field_q};
+  assign run_done_seg = sg_left == TXN_BYTES_W'(sg_size);
+
+  // An element waits while its entries are still being emitted, and a move
+  // to another group number waits for the emission before it
+  always_comb begin
+    sg_write = 1'b0;
+    buf_claim = 1'b0;
+    em_start = 1'b0;
+    em_start_done = 1'b0;
+    seg_done_emit = 1'b0;
+    if (close_q) begin
+      if (!close_live) begin
+        em_start = 1'b0;
+      end else if (buf_valid_q && buf_live) begin
+        em_start = !em_busy;
+        em_start_done = 1'b1;
+      end else begin
+        seg_done_emit = !em_busy && group_ready;
+      end
+    end else if (seg_beat && beat_head.meta.has_data) begin
+      if (!buf_mine) begin
+        buf_claim = !em_busy;
+        sg_write = !em_busy;
+      end else if (buf_group_q != sg_group) begin
+        em_start = !em_busy;
+        buf_claim = !em_busy;
+        sg_write = !em_busy && buf_group_q[0] != sg_group[0];
+      end else begin
+        sg_write = !(em_busy && em_group_q[0] == sg_group[0]);
+      end
+    end
+  end
+
+  assign seg_pop = (sg_write && (sg_lane_end[5] || run_done_seg)) ||
+      (seg_beat && !beat_head.meta.has_data && !close_q);
+  assign em_read = em_active_q && (!em_out_valid_q || em_push);
+  assign em_push = em_out_valid_q && group_ready;
+
+  mvu_ram_1r1w #(
+      .DEPTH(FieldEntries),
+      .WIDTH(GROUP_W)
+  ) u_fields (
+      .clk_i    (clk_i),
+      .rd_en_i  (em_read),
+      .rd_addr_i({em_group_q[0], em_field_q}),
+      .rd_data_o(fb_data),
+      .wr_en_i  (sg_write),
+      .wr_addr_i(sg_entry),
+      .wr_data_i(data_rotated),
+      .wr_mask_i(byte_expand(lane_range({1'b0, sg_off[4:0]}, 6'(sg_off[4:0]) + 6'(sg_size))))
+  );
+
+  always_comb begin
+    em_item = '0;
+    em_item.write = 1'b1;
+    em_item.done = em_done_q && em_out_last_q;
+    em_item.closed = 1'b1;
+    em_item.group = {em_vreg_q, 1'b0} + GroupW'(em_group_q) +
+        (GroupW'(em_out_field_q) << (em_step_q + 1'b1));
+    em_item.data = fb_data;
+    em_item.bytes = fb_valid_q[em_out_entry] ?
+        lane_range({1'b0, fb_low_q[em_out_entry]}, fb_high_q[em_out_entry]) : '0;
+    em_item.entry = em_entry_q;
+    em_item.tag = em_tag_q;
+    if (seg_done_emit) begin
+      em_item = '0;
+      em_item.done = 1'b1;
+      em_item.entry = close_entry_q;
+      em_item.tag = close_tag_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sg_started_q <= 1'b0;
+      sg_field_q <= '0;
+      sg_off_q <= '0;
+      sg_lane_q <= '0;
+      sg_left_q <= '0;
+      fb_valid_q <= '0;
+      for (int index = 0; index < FieldEntries; index++) begin
+        fb_low_q[index]  <= '0;
+        fb_high_q[index] <= '0;
+      end
+      buf_valid_q <= 1'b0;
+      buf_entry_q <= '0;
+      buf_tag_q <= '0;
+      buf_group_q <= '0;
+      buf_nf_q <= '0;
+      buf_step_q <= '0;
+      buf_vreg_q <= '0;
+      close_q <= 1'b0;
+      close_entry_q <= '0;
+      close_tag_q <= '0;
+      em_active_q <= 1'b0;
+      em_out_valid_q <= 1'b0;
+      em_done_q <= 1'b0;
+      em_out_last_q <= 1'b0;
+      em_group_q <= '0;
+      em_field_q <= '0;
+      em_out_field_q <= '0;
+      em_nf_q <= '0;
+      em_step_q <= '0;
+      em_vreg_q <= '0;
+      em_entry_q <= '0;
+      em_tag_q <= '0;
+    end else begin
+      // Element walk
+      if (beat_pop && beat_head.meta.run_end) begin
+        sg_started_q <= 1'b0;
+      end else if (sg_write) begin
+        sg_started_q <= 1'b1;
+        sg_field_q <= sg_field == merge_run.nf ? '0 : sg_field + 1'b1;
+        sg_off_q <= sg_field == merge_run.nf ? sg_off + SEG_OFFSET_W'(sg_size) : sg_off;
+        sg_lane_q <= sg_lane_end[4:0];
+        sg_left_q <= sg_left - TXN_BYTES_W'(sg_size);
+      end
+
+      // Buffer entries; a dead load leaves nothing behind
+      if (buf_valid_q && !buf_live) begin
+        buf_valid_q <= 1'b0;
+        fb_valid_q  <= '0;
+      end
+      if (em_push) begin
+        fb_valid_q[em_out_entry] <= 1'b0;
+      end
+      if (sg_write) begin
+        fb_valid_q[sg_entry] <= 1'b1;
+        if (!fb_valid_q[sg_entry] || (buf_claim && !buf_mine)) begin
+          fb_low_q[sg_entry] <= sg_off[4:0];
+        end
+        fb_high_q[sg_entry] <= 6'(sg_off[4:0]) + 6'(sg_size);
+      end
+      if (buf_claim) begin
+        buf_valid_q <= 1'b1;
+        buf_entry_q <= merge_entry;
+        buf_tag_q <= merge_tag;
+        buf_group_q <= sg_group;
+        buf_nf_q <= merge_run.nf;
+        buf_step_q <= merge_run.step;
+        buf_vreg_q <= merge_run.vreg;
+        if (!buf_mine) begin
+          fb_valid_q <= '0;
+          fb_valid_q[sg_entry] <= sg_write;
+        end
+      end
+      if (em_start && em_start_done) begin
+        buf_valid_q <= 1'b0;
+      end
+
+      // Closing
+      if ((sg_write && run_done_seg && merge_run.last) ||
+          (seg_beat && !beat_head.meta.has_data && !close_q)) begin
+        close_q <= 1'b1;
+        close_entry_q <= merge_entry;
+        close_tag_q <= merge_tag;
+      end else if (close_q && (!close_live || em_start || seg_done_emit)) begin
+        close_q <= 1'b0;
+      end
+
+      // Emission
+      if (em_start) begin
+        em_active_q <= 1'b1;
+        em_group_q <= buf_group_q;
+        em_field_q <= '0;
+        em_nf_q <= buf_nf_q;
+        em_step_q <= buf_step_q;
+        em_vreg_q <= buf_vreg_q;
+        em_entry_q <= buf_entry_q;
+        em_tag_q <= buf_tag_q;
+        em_done_q <= em_start_done;
+      end else if (em_busy && !em_live) begin
+        em_active_q <= 1'b0;
+      end else if (em_read) begin
+        em_field_q <= em_field_q + 1'b1;
+        if (em_field_q == em_nf_q) begin
+          em_active_q <= 1'b0;
+        end
+      end
+      if (em_busy && !em_live && !em_start) begin
+        em_out_valid_q <= 1'b0;
+      end else if (em_read) begin
+        em_out_valid_q <= 1'b1;
+        em_out_field_q <= em_field_q;
+        em_out_last_q  <= em_field_q == em_nf_q;
+      end else if (em_push) begin
+        em_out_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign main_ready = group_ready && !em_busy && !close_q;
+  assign beat_pop = main_pop || seg_pop;
+
   // Group queue
   logic [1:0] group_count;
   group_item_t group_head;
@@ -401,9 +683,9 @@ module mvu_lsu_load_merge
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (1'b0),
-      .push_valid_i(emit),
+      .push_valid_i(emit || em_push || seg_done_emit),
       .push_ready_o(group_ready),
-      .push_data_i (emit_item),
+      .push_data_i (em_push || seg_done_emit ? em_item : emit_item),
       .pop_valid_o (group_valid_o),
       .pop_ready_i (group_pop_i),
       .pop_data_o  (group_head),
@@ -478,6 +760,7 @@ module mvu_lsu_load_merge
   assign run_retire_entry_o = merge_entry;
   assign group_write_o = group_head.write;
   assign group_done_o = group_head.done;
+  assign group_final_o = group_head.closed;
   assign group_index_o = group_head.group;
   assign group_data_o = group_head.data;
   assign group_bytes_o = group_head.bytes;

@@ -166,19 +166,41 @@ module mvu_lsu_store
   op_req_t sd_rq_q;
   logic sd_rq_flushed;
 
+  // A segment run reads every field of each group it touches, in the order
+  // mvu_lsu_store_beat takes them. Its first group was already read when the
+  // previous run of the store ended in it.
+  logic read_seen_q, read_covered, read_group_end;
+  logic [LSU_TAG_W-1:0] read_seen_tag_q;
+  logic [2:0] read_seen_group_q, read_field_q;
+  logic [GroupW-1:0] read_ask;
+
   assign read_idx = run_read_q[IssueIdxW-1:0];
   assign read_run = issue_q[read_idx];
   assign read_entry = issue_entry_q[read_idx];
   assign read_active = run_read_q != issue_tail_q;
+  assign read_covered = read_seen_q && read_seen_tag_q == issue_tag_q[read_idx] &&
+      read_seen_group_q == read_run.seg_first[7:5];
   assign read_skip = read_run.nbytes == '0 || !entry_live(
       sq_valid_q[read_entry], sq_dead_q[read_entry], sq_slot_q[read_entry], flush_i
-  );
+  ) || (read_run.seg && read_covered && read_run.seg_first[7:5] == read_run.seg_last[7:5]);
   assign read_last_byte = read_run.vrf_byte + VRF_BYTE_W'(read_run.nbytes) - 1'b1;
   assign read_end_offset = read_run.vrf_byte[4:0] + read_run.nbytes[4:0];
-  assign read_group = read_started_q ? read_group_q : GroupW'(read_run.vrf_byte >> 5);
-  assign read_group_last = GroupW'(read_last_byte >> 5);
+
+  always_comb begin
+    read_group = read_started_q ? read_group_q : GroupW'(read_run.vrf_byte >> 5);
+    read_group_last = GroupW'(read_last_byte >> 5);
+    if (read_run.seg) begin
+      read_group = read_started_q ? read_group_q : {read_run.vreg, 1'b0} +
+          GroupW'(read_run.seg_first[7:5]) + GroupW'(read_covered);
+      read_group_last = {read_run.vreg, 1'b0} + GroupW'(read_run.seg_last[7:5]);
+    end
+  end
+
+  assign read_ask = read_group + (GroupW'(read_field_q) << (read_run.seg_step + 1'b1));
+  assign read_group_end = !read_run.seg || read_field_q == read_run.seg_nf;
   assign read_issue = read_active && !read_skip && (!sd_rq_valid_q || sd_rq_ready_i);
-  assign read_run_done = read_active && (read_skip || (read_issue && read_group == read_group_last));
+  assign read_run_done = read_active && (read_skip ||
+      (read_issue && read_group == read_group_last && read_group_end));
 
   // Burst decisions
   issue_idx_t aw_idx;
@@ -554,6 +576,10 @@ module mvu_lsu_store
     if (!rst_ni) begin
       read_started_q <= 1'b0;
       read_group_q <= '0;
+      read_field_q <= '0;
+      read_seen_q <= 1'b0;
+      read_seen_tag_q <= '0;
+      read_seen_group_q <= '0;
       sd_rq_valid_q <= 1'b0;
       sd_rq_q <= '0;
       aw_started_q <= 1'b0;
@@ -568,24 +594,37 @@ module mvu_lsu_store
         sd_rq_valid_q <= 1'b1;
         sd_rq_q <= '0;
         sd_rq_q.slot <= sq_slot_q[read_entry];
-        sd_rq_q.ctx <= {issue_tag_q[read_idx], (CTX_W - LSU_TAG_W)'(read_group)};
+        sd_rq_q.ctx <= {issue_tag_q[read_idx], (CTX_W - LSU_TAG_W)'(read_ask)};
         sd_rq_q.a.valid <= 1'b1;
         sd_rq_q.a.read <= 1'b1;
-        sd_rq_q.a.group <= read_group;
+        sd_rq_q.a.group <= read_ask;
         // The last group of a run is read again when the next run starts inside it
-        sd_rq_q.a.last <= read_group != read_group_last || read_run.last || read_end_offset == '0;
+        sd_rq_q.a.last <= read_group != read_group_last || read_run.last || read_end_offset == '0 ||
+            read_run.seg;
         sd_rq_q.a.eew <= read_run.eew;
         sd_rq_q.mask_valid <= read_run.masked;
         sd_rq_q.mask_base <= group_first_elem(read_group, read_run.vreg, read_run.eew);
-        sd_rq_q.mask_last <= read_run.masked && read_run.last && read_group == read_group_last;
+        sd_rq_q.mask_last <= read_run.masked && read_run.last && read_group == read_group_last &&
+            read_group_end;
       end else if (sd_rq_ready_i || sd_rq_flushed) begin
         sd_rq_valid_q <= 1'b0;
       end
       if (read_run_done) begin
         read_started_q <= 1'b0;
+        read_field_q   <= '0;
+      end else if (read_issue && !read_group_end) begin
+        read_started_q <= 1'b1;
+        read_group_q   <= read_group;
+        read_field_q   <= read_field_q + 1'b1;
       end else if (read_issue) begin
         read_started_q <= 1'b1;
         read_group_q   <= read_group + 1'b1;
+        read_field_q   <= '0;
+      end
+      if (read_run_done && read_run.seg && read_run.nbytes != '0 && !read_skip) begin
+        read_seen_q <= 1'b1;
+        read_seen_tag_q <= issue_tag_q[read_idx];
+        read_seen_group_q <= read_run.seg_last[7:5];
       end
 
       if (aw_issue) begin

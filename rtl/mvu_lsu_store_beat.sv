@@ -1,7 +1,9 @@
 // Beat assembly of the store side. Runs sit in a RAM ring from intake until
 // their beats are built. Once the burst stage has decided a run's bursts, its
 // source groups are taken from RQ_STD into a two-group window and shifted onto
-// the memory lanes. Beats then wait in a short queue until the write address
+// the memory lanes. The groups of a segment run go to a field buffer of two
+// groups per field instead, and each beat is gathered from it one field
+// element a cycle. Beats then wait in a short queue until the write address
 // that carries them has been sent.
 `include "mvu_assert.svh"
 
@@ -82,6 +84,11 @@ module mvu_lsu_store_beat
     vsew_e                     eew;
     entry_t                    entry;
     logic [LSU_TAG_W-1:0]      tag;
+    logic                      seg;
+    logic [2:0]                nf;
+    logic [2:0]                field;
+    logic [SEG_OFFSET_W-1:0]   seg_first;
+    logic [SEG_OFFSET_W-1:0]   seg_last;
   } ring_run_t;
 
   typedef struct packed {
@@ -102,6 +109,14 @@ module mvu_lsu_store_beat
     below_high = ((GROUP_BYTES + 1)'(1) << high) - 1'b1;
     below_low  = ((GROUP_BYTES + 1)'(1) << low) - 1'b1;
     return GROUP_BYTES'(below_high & ~below_low);
+  endfunction
+
+  function automatic logic [GROUP_W-1:0] byte_expand(input logic [GROUP_BYTES-1:0] bytes);
+    logic [GROUP_W-1:0] expanded;
+    for (int index = 0; index < GROUP_BYTES; index++) begin
+      expanded[8*index+:8] = {8{bytes[index]}};
+    end
+    return expanded;
   endfunction
 
   function automatic logic [GROUP_BYTES-1:0] mask_bytes(input logic [MASK_STEP_W-1:0] mask,
@@ -126,7 +141,12 @@ module mvu_lsu_store_beat
           masked: run_i.masked,
           eew: run_i.eew,
           entry: push_entry_i,
-          tag: push_tag_i
+          tag: push_tag_i,
+          seg: run_i.seg,
+          nf: run_i.seg_nf,
+          field: run_i.seg_field,
+          seg_first: run_i.seg_first,
+          seg_last: run_i.seg_last
       };
 
   mvu_ram_1r1w #(
@@ -181,6 +201,10 @@ module mvu_lsu_store_beat
   logic [5:0] lane_low, lane_high;
   logic [GROUP_BYTES-1:0] lanes, high_lanes;
   logic need_high, have_group, opnd_stale, take_group, beat_emit, beat_last, burst_last;
+  logic beat_emit_main;
+  logic [4:0] shift;
+  logic [GROUP_W-1:0] shifted_data;
+  logic [GROUP_BYTES-1:0] shifted_bytes;
   logic [AXI_BOUNDARY_W-1:5] beat_line;
   logic [GROUP_W-1:0] low_data, high_data;
   logic [GROUP_BYTES-1:0] low_bytes, high_bytes, new_bytes;
@@ -211,16 +235,157 @@ module mvu_lsu_store_beat
 
   assign new_group = sd_opnd_i.ctx[GroupW-1:0];
   assign new_bytes = beat_run.masked ? mask_bytes(sd_opnd_i.mask, beat_run.eew) : '1;
-  assign have_group = window_valid_q && window_group_q == group_needed;
-  assign opnd_stale = beat_active && !beat_skip && !have_group && sd_opnd_valid_i &&
+
+  // Segment runs. The field buffer entry {group bit 0, field} holds one
+  // source group of a field with its byte enables. Groups come in the order
+  // of the reads, field by field for each group number, and the buffer takes
+  // those of at most one group number ahead of the element being gathered.
+  localparam int unsigned FieldEntries = 16;
+
+  typedef logic [3:0] fb_idx_t;
+
+  logic in_seen_q;
+  logic [LSU_TAG_W-1:0] in_tag_q;
+  logic [3:0] in_group_q, in_group;
+  logic [2:0] in_field_q, in_field;
+  logic in_keep, field_want, field_stale, field_take;
+
+  logic sg_started_q;
+  logic [2:0] sg_field_q, sg_field;
+  logic [SEG_OFFSET_W-1:0] sg_off_q, sg_off;
+  logic [4:0] sg_lane_q, sg_lane;
+  logic [TXN_BYTES_W-1:0] sg_left_q, sg_left;
+  logic [3:0] sg_size;
+  logic [5:0] sg_lane_end;
+  logic [2:0] sg_group;
+  logic sg_loaded, sg_read;
+
+  logic m_valid_q, m_beat_end_q, m_advance, seg_emit;
+  logic [4:0] m_rot_q;
+  logic [GROUP_BYTES-1:0] m_lanes_q, gather_strb_q;
+  logic [GROUP_W-1:0] gather_data_q;
+  logic [GROUP_W-1:0] field_data;
+  logic [GROUP_BYTES-1:0] field_bytes;
+  logic seg_active;
+
+  assign seg_active = beat_active && !beat_skip && beat_run.seg;
+
+  // Intake position, which goes on from the previous run of the same store
+  // unless this run starts past it
+  assign in_keep = in_seen_q && in_tag_q == beat_run.tag &&
+      (in_group_q > 4'(beat_run.seg_first[7:5]) ||
+       (in_group_q == 4'(beat_run.seg_first[7:5]) && in_field_q != '0));
+  assign in_group = in_keep ? in_group_q : 4'(beat_run.seg_first[7:5]);
+  assign in_field = in_keep ? in_field_q : '0;
+  assign field_want = seg_active && in_group <= 4'(beat_run.seg_last[7:5]) &&
+      in_group <= 4'(sg_group) + 1'b1;
+  assign field_stale = field_want && sd_opnd_valid_i &&
       sd_opnd_i.ctx[CTX_W-1-:LSU_TAG_W] != beat_run.tag;
-  assign take_group = beat_active && !beat_skip && !have_group && sd_opnd_valid_i && !opnd_stale;
-  assign beat_emit = beat_active && !beat_skip && decided_beats_q != '0 && w_queue_ready &&
-      (have_group || (take_group && new_group == group_needed));
+  assign field_take = field_want && sd_opnd_valid_i && !field_stale;
+
+  // Element walk, a read of the buffer and a merge into the beat each cycle
+  assign sg_field = sg_started_q ? sg_field_q : beat_run.field;
+  assign sg_off = sg_started_q ? sg_off_q : beat_run.seg_first;
+  assign sg_lane = sg_started_q ? sg_lane_q : beat_run.offset[4:0];
+  assign sg_left = sg_started_q ? sg_left_q : beat_run.nbytes;
+  assign sg_size = 4'd1 << beat_run.eew;
+  assign sg_lane_end = 6'(sg_lane) + 6'(sg_size);
+  assign sg_group = sg_off[7:5];
+  assign sg_loaded = {1'b0, sg_group, sg_field} < {in_group, in_field};
+  assign m_advance = seg_active && m_valid_q &&
+      (!m_beat_end_q || (decided_beats_q != '0 && w_queue_ready));
+  assign seg_emit = m_advance && m_beat_end_q;
+  assign sg_read = seg_active && sg_left != '0 && sg_loaded && (!m_valid_q || m_advance);
+  assign shift = beat_run.seg ? m_rot_q : rotate;
+
+  mvu_ram_1r1w #(
+      .DEPTH(FieldEntries),
+      .WIDTH(GROUP_W + GROUP_BYTES)
+  ) u_fields (
+      .clk_i    (clk_i),
+      .rd_en_i  (sg_read),
+      .rd_addr_i({sg_group[0], sg_field}),
+      .rd_data_o({field_bytes, field_data}),
+      .wr_en_i  (field_take),
+      .wr_addr_i({in_group[0], in_field}),
+      .wr_data_i({new_bytes, sd_opnd_i.a}),
+      .wr_mask_i('1)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_seen_q <= 1'b0;
+      in_tag_q <= '0;
+      in_group_q <= '0;
+      in_field_q <= '0;
+      sg_started_q <= 1'b0;
+      sg_field_q <= '0;
+      sg_off_q <= '0;
+      sg_lane_q <= '0;
+      sg_left_q <= '0;
+      m_valid_q <= 1'b0;
+      m_beat_end_q <= 1'b0;
+      m_rot_q <= '0;
+      m_lanes_q <= '0;
+      gather_strb_q <= '0;
+    end else begin
+      if (field_take) begin
+        in_seen_q  <= 1'b1;
+        in_tag_q   <= beat_run.tag;
+        in_group_q <= in_field == beat_run.nf ? in_group + 1'b1 : in_group;
+        in_field_q <= in_field == beat_run.nf ? '0 : in_field + 1'b1;
+      end
+
+      if (run_done_o) begin
+        sg_started_q <= 1'b0;
+        m_valid_q <= 1'b0;
+        gather_strb_q <= '0;
+      end else begin
+        if (sg_read) begin
+          sg_started_q <= 1'b1;
+          sg_field_q <= sg_field == beat_run.nf ? '0 : sg_field + 1'b1;
+          sg_off_q <= sg_field == beat_run.nf ? sg_off + SEG_OFFSET_W'(sg_size) : sg_off;
+          sg_lane_q <= sg_lane_end[4:0];
+          sg_left_q <= sg_left - TXN_BYTES_W'(sg_size);
+          m_valid_q <= 1'b1;
+          m_beat_end_q <= sg_lane_end[5] || sg_left == TXN_BYTES_W'(sg_size);
+          m_rot_q <= sg_off[4:0] - sg_lane;
+          m_lanes_q <= lane_range({1'b0, sg_lane}, sg_lane_end);
+        end else if (m_advance) begin
+          m_valid_q <= 1'b0;
+        end
+        if (seg_emit) begin
+          gather_strb_q <= '0;
+        end else if (m_advance) begin
+          gather_strb_q <= w_new.strb;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (m_advance) begin
+      gather_data_q <= w_new.data;
+    end
+  end
+
+  assign have_group = window_valid_q && window_group_q == group_needed;
+  assign opnd_stale = beat_active && !beat_skip && !beat_run.seg && !have_group &&
+      sd_opnd_valid_i && sd_opnd_i.ctx[CTX_W-1-:LSU_TAG_W] != beat_run.tag;
+  assign take_group = beat_active && !beat_skip && !beat_run.seg && !have_group &&
+      sd_opnd_valid_i && !opnd_stale;
+  assign beat_emit_main = beat_active && !beat_skip && !beat_run.seg && decided_beats_q != '0 &&
+      w_queue_ready && (have_group || (take_group && new_group == group_needed));
+  assign beat_emit = beat_emit_main || seg_emit;
   assign beat_next = run_head_q + RunPtrW'(beat_drop || (beat_emit && beat_last));
 
   always_comb begin
-    if (take_group) begin
+    if (beat_run.seg) begin
+      high_data  = field_data;
+      high_bytes = field_bytes;
+      low_data   = field_data;
+      low_bytes  = field_bytes;
+    end else if (take_group) begin
       high_data  = sd_opnd_i.a;
       high_bytes = new_bytes;
       low_data   = need_high ? window_data_q : sd_opnd_i.a;
@@ -231,12 +396,18 @@ module mvu_lsu_store_beat
       low_data   = need_high ? window_prev_data_q : window_data_q;
       low_bytes  = need_high ? window_prev_bytes_q : window_bytes_q;
     end
-    w_new.data = GROUP_W'({high_data, low_data} >> (8 * int'(rotate)));
-    w_new.strb = GROUP_BYTES'({high_bytes, low_bytes} >> rotate) & lanes;
+    shifted_data = GROUP_W'({high_data, low_data} >> (8 * int'(shift)));
+    shifted_bytes = GROUP_BYTES'({high_bytes, low_bytes} >> shift);
+    w_new.data = shifted_data;
+    w_new.strb = shifted_bytes & lanes;
     w_new.last = burst_last;
+    if (beat_run.seg) begin
+      w_new.data = (gather_data_q & ~byte_expand(m_lanes_q)) | (shifted_data & byte_expand(m_lanes_q));
+      w_new.strb = gather_strb_q | (shifted_bytes & m_lanes_q);
+    end
   end
 
-  assign sd_opnd_ready_o = rst_ni && (opnd_stale || take_group);
+  assign sd_opnd_ready_o = rst_ni && (opnd_stale || take_group || field_stale || field_take);
   assign run_done_o = beat_drop || (beat_emit && beat_last);
   assign run_done_entry_o = beat_entry;
 
@@ -344,6 +515,7 @@ module mvu_lsu_store_beat
   `MVU_ASSERT(HeadBehindBursts,
               RunPtrW'(run_tail_q - run_head_q) >= RunPtrW'(run_tail_q - aw_position), clk_i,
               rst_ni)
+  `MVU_ASSERT(SegmentBeatDecided, seg_emit |-> beat_active && beat_run.seg, clk_i, rst_ni)
   `MVU_ASSERT(
       GroupsInOrder,
       take_group |-> new_group == (window_valid_q ? window_group_q + 1'b1 : beat_run.vrf_byte[VRF_BYTE_W-1:5]),

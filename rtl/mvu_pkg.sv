@@ -535,9 +535,16 @@ package mvu_pkg;
   // bytes land on consecutive register file bytes from vrf_byte on (group
   // vrf_byte / 32). A run of zero bytes only closes the instruction. The
   // runs of an ordered indexed load are read one after another.
+  //
+  // A unit-stride segment run (seg) covers whole field elements in memory
+  // order instead. Its first element is field seg_field of the segment at byte
+  // seg_first of every field's register group, and its last element lies in
+  // the segment at byte seg_last. Field f starts at register vreg + (f <<
+  // seg_step), and vrf_byte is the register byte of the first element.
   localparam int unsigned TXN_BYTES_W = 10;
   localparam int unsigned VRF_BYTE_W = $clog2(NUM_GROUPS * GROUP_BYTES);
   localparam int unsigned LSU_TAG_W = 8;
+  localparam int unsigned SEG_OFFSET_W = 8;
 
   typedef struct packed {
     logic [SLOT_W-1:0]      slot;
@@ -551,6 +558,12 @@ package mvu_pkg;
     logic                   first;
     logic                   last;
     logic                   ordered;
+    logic                   seg;
+    logic [2:0]             seg_nf;
+    logic [1:0]             seg_step;
+    logic [2:0]             seg_field;
+    logic [SEG_OFFSET_W-1:0] seg_first;
+    logic [SEG_OFFSET_W-1:0] seg_last;
   } mem_txn_t;
 
   // Memory instruction as held by the address unit

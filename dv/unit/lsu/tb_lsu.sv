@@ -1996,6 +1996,10 @@ module tb_lsu
         run_segment_beats();
         return;
       end
+      "segment_layout": begin
+        run_segment_layout();
+        return;
+      end
       default: fail({"unknown test ", test_name});
     endcase
     if ($test$plusargs("show_prog")) begin
@@ -2141,6 +2145,108 @@ module tb_lsu
     segment_case(mode_insn(MOP_UNIT, 0, 0, 0, 8, 2, 64, 0, 1, 16, Va4k + 64'h2400, 0, 0),
                  "vlseg2e8", 4, 4, missed);
     if (missed) fail("unit-stride segment accesses move less than a whole line per beat");
+  endtask
+
+  // Beats, bursts and register writes of unit-stride segment accesses at
+  // every field count and EEW, against the layout of the specification: the
+  // access covers nf x EEW/8 bytes per segment from the base, a read or write
+  // beat for each 32-byte line in it, the bursts of a unit-stride access of
+  // the same bytes (16 beats at most, none across 4 KiB), and for a load one
+  // register write for each group of each field that holds an element.
+  typedef struct {
+    int unsigned lines;
+    int unsigned bursts;
+    int unsigned groups;
+  } layout_t;
+
+  function automatic layout_t segment_layout(insn_t insn);
+    layout_t result;
+    longint unsigned low, high, page, chunk_end, line_low, line_high;
+    int bytes, group_low, group_high;
+    bytes = 1 << insn.eew;
+    low = insn.base + 64'(insn.vstart * insn.nf * bytes);
+    high = insn.base + 64'(insn.evl * insn.nf * bytes);
+    result.lines = 0;
+    result.bursts = 0;
+    result.groups = 0;
+    page = low;
+    while (page < high) begin
+      chunk_end = ((page >> 12) + 1) << 12;
+      if (chunk_end > high) chunk_end = high;
+      line_low = page >> 5;
+      line_high = (chunk_end - 1) >> 5;
+      result.lines += int'(line_high - line_low + 1);
+      result.bursts += int'((line_high - line_low + 16) / 16);
+      page = chunk_end;
+    end
+    if (insn.evl > insn.vstart) begin
+      group_low = (insn.vstart * bytes) / 32;
+      group_high = (insn.evl * bytes - 1) / 32;
+      result.groups = insn.nf * (group_high - group_low + 1);
+    end
+    return result;
+  endfunction
+
+  task automatic layout_case(insn_t insn, inout int unsigned missed);
+    layout_t expected;
+    int unsigned beats, bursts;
+    expected = segment_layout(insn);
+    w_beats  = 0;
+    aw_count = 0;
+    r_beats  = 0;
+    ar_count = 0;
+    wr_count = 0;
+    prog.push_back(insn);
+    run_program(20000);
+    beats  = insn.store ? w_beats : r_beats;
+    bursts = insn.store ? aw_count : ar_count;
+    if (beats != expected.lines || bursts != expected.bursts ||
+        (!insn.store && wr_count != expected.groups)) begin
+      missed++;
+      $display("segment %s nf %0d eew %0d vl %0d vstart %0d base %h: %0d beats in %0d bursts, %0d register writes; expected %0d in %0d, %0d",
+               insn.store ? "store" : "load", insn.nf, 8 << insn.eew, insn.evl, insn.vstart,
+               insn.base, beats, bursts, wr_count, expected.lines, expected.bursts,
+               insn.store ? 0 : expected.groups);
+    end
+  endtask
+
+  task automatic run_segment_layout();
+    int unsigned missed, cases;
+    missed = 0;
+    cases = 0;
+    fixed_memory = 1;
+    fixed_latency = 20;
+    ready_percent = 100;
+    rq_ready_percent = 100;
+    dispatch_percent = 100;
+    tlb_lat_max = 0;
+    for (int nf = 2; nf <= 8; nf++) begin
+      for (int eew = 0; eew < 4; eew++) begin
+        for (int store = 1; store >= 0; store--) begin
+          int bytes, vlmax, emul_regs, lmul8, vd;
+          longint unsigned page_edge;
+          bytes = 1 << eew;
+          // EMUL 2 where the fields fit, so a field spans four groups
+          emul_regs = nf <= 4 ? 2 : 1;
+          lmul8 = 8 * emul_regs;
+          vlmax = (64 * emul_regs) / bytes;
+          vd = 8;
+          // Whole register groups from a line-aligned base
+          layout_case(mode_insn(MOP_UNIT, store, eew, eew, lmul8, nf, vlmax, 0, 1, vd,
+                                Va4k + 64'h2000, 0, 0), missed);
+          // Resumed mid-group and cut short, from a base off its line
+          layout_case(mode_insn(MOP_UNIT, store, eew, eew, lmul8, nf, vlmax - 3, 5, 1, vd,
+                                Va4k + 64'h5000 + 64'(8 * bytes), 0, 0), missed);
+          // Across a page boundary that falls after field 0 of a segment
+          page_edge = Va4k + 64'h9000 - 64'((vlmax / 2) * nf * bytes + bytes);
+          layout_case(mode_insn(MOP_UNIT, store, eew, eew, lmul8, nf, vlmax, 0, 1, vd, page_edge, 0, 0),
+                      missed);
+          cases += 3;
+        end
+      end
+    end
+    $display("segment layout: %0d of %0d cases off the layout", missed, cases);
+    if (missed != 0) fail("unit-stride segment beats, bursts or register writes off the layout");
   endtask
 
   initial begin

@@ -154,6 +154,7 @@ module fv_load
   always_comb begin
     if (rst_n && run_valid_any) begin
       assume (!run_any.store);
+      assume (!run_any.seg);
       assume (run_any.first == !open_q);
       assume (run_any.first || run_any.slot == open_slot_q);
       assume (!(flush_any.valid && flush_any.slots[run_any.slot]));
