@@ -1073,7 +1073,11 @@ with their byte enables into its own field buffer, at most one group number
 ahead of the element it is gathering. Each write beat is gathered one field
 element per cycle: the entry is read, the element is shifted onto its memory
 lane by the shifter of the other runs and merged into the beat with its byte
-enables, and the beat is queued once its last element is in.
+enables, and the beat is queued once its last element is in. A run that
+ends inside a group number, at a fault for example, may gather its last
+element before it has asked for the fields that it does not store. Its last
+beat then waits until the run has asked for all its reads, and the store
+completes only once none of its reads is still presented.
 
 A run that starts in a group number that the previous run of its
 instruction already touched, after a page boundary inside a segment for

@@ -432,16 +432,19 @@ module mvu_lsu_load_merge
   end
 
 
-  // Field buffer. Entry {group bit 0, field} holds one group of a field, and
-  // the bytes written so far form one range per entry, since the elements of
-  // a field come in order and only masked-off elements fall between them.
+  // Field buffer. Entry {group bit 0, field} holds one group of a field.
+  // Elements come in segment and field order, and only masked-off segments
+  // fall between them, so each half keeps one byte range: from the first
+  // segment written to the last, whose fields up to the last one written are
+  // in, the others ending a segment earlier.
   localparam int unsigned FieldEntries = 16;
 
   typedef logic [3:0] fb_idx_t;
 
-  logic [FieldEntries-1:0] fb_valid_q;
-  logic [4:0] fb_low_q[FieldEntries];
-  logic [5:0] fb_high_q[FieldEntries];
+  logic [1:0] half_valid_q;
+  logic [4:0] half_low_q[2];
+  logic [5:0] half_high_q[2];
+  logic [2:0] half_field_q[2];
 
   // Load and group the buffer is filling
   logic buf_valid_q;
@@ -449,6 +452,7 @@ module mvu_lsu_load_merge
   logic [LSU_TAG_W-1:0] buf_tag_q;
   logic [2:0] buf_group_q, buf_nf_q;
   logic [1:0] buf_step_q;
+  vsew_e buf_eew_q;
   logic [VREG_W-1:0] buf_vreg_q;
 
   // Closing of a segment load once its last element is in
@@ -460,6 +464,7 @@ module mvu_lsu_load_merge
   logic em_active_q, em_out_valid_q, em_done_q, em_out_last_q;
   logic [2:0] em_group_q, em_field_q, em_out_field_q, em_nf_q;
   logic [1:0] em_step_q;
+  vsew_e em_eew_q;
   logic [VREG_W-1:0] em_vreg_q;
   entry_t em_entry_q;
   logic [LSU_TAG_W-1:0] em_tag_q;
@@ -467,7 +472,8 @@ module mvu_lsu_load_merge
   logic em_busy, em_live, em_read, em_push, em_start, em_start_done;
   logic buf_mine, buf_live, close_live;
   logic sg_write, seg_pop, seg_done_emit, buf_claim, run_done_seg;
-  fb_idx_t sg_entry, em_out_entry;
+  fb_idx_t sg_entry;
+  logic [5:0] em_high;
   logic [GROUP_W-1:0] fb_data;
   group_item_t em_item;
 
@@ -477,7 +483,8 @@ module mvu_lsu_load_merge
   assign close_live = entry_live_i[close_entry_q] && entry_tag_i[close_entry_q] == close_tag_q;
   assign buf_mine = buf_valid_q && buf_entry_q == merge_entry && buf_tag_q == merge_tag;
   assign sg_entry = {sg_group[0], sg_field};
-  assign em_out_entry = {em_group_q[0], em_out_field_q};
+  assign em_high = em_out_field_q <= half_field_q[em_group_q[0]] ? half_high_q[em_group_q[0]] :
+      half_high_q[em_group_q[0]] - (6'd1 << em_eew_q);
   assign run_done_seg = sg_left == TXN_BYTES_W'(sg_size);
 
   // An element waits while its entries are still being emitted, and a move
@@ -538,8 +545,8 @@ module mvu_lsu_load_merge
     em_item.group = {em_vreg_q, 1'b0} + GroupW'(em_group_q) +
         (GroupW'(em_out_field_q) << (em_step_q + 1'b1));
     em_item.data = fb_data;
-    em_item.bytes = fb_valid_q[em_out_entry] ?
-        lane_range({1'b0, fb_low_q[em_out_entry]}, fb_high_q[em_out_entry]) : '0;
+    em_item.bytes = half_valid_q[em_group_q[0]] ?
+        lane_range({1'b0, half_low_q[em_group_q[0]]}, em_high) : '0;
     em_item.entry = em_entry_q;
     em_item.tag = em_tag_q;
     if (seg_done_emit) begin
@@ -557,10 +564,11 @@ module mvu_lsu_load_merge
       sg_off_q <= '0;
       sg_lane_q <= '0;
       sg_left_q <= '0;
-      fb_valid_q <= '0;
-      for (int index = 0; index < FieldEntries; index++) begin
-        fb_low_q[index]  <= '0;
-        fb_high_q[index] <= '0;
+      half_valid_q <= '0;
+      for (int index = 0; index < 2; index++) begin
+        half_low_q[index]   <= '0;
+        half_high_q[index]  <= '0;
+        half_field_q[index] <= '0;
       end
       buf_valid_q <= 1'b0;
       buf_entry_q <= '0;
@@ -568,6 +576,7 @@ module mvu_lsu_load_merge
       buf_group_q <= '0;
       buf_nf_q <= '0;
       buf_step_q <= '0;
+      buf_eew_q <= SEW_8;
       buf_vreg_q <= '0;
       close_q <= 1'b0;
       close_entry_q <= '0;
@@ -581,6 +590,7 @@ module mvu_lsu_load_merge
       em_out_field_q <= '0;
       em_nf_q <= '0;
       em_step_q <= '0;
+      em_eew_q <= SEW_8;
       em_vreg_q <= '0;
       em_entry_q <= '0;
       em_tag_q <= '0;
@@ -598,18 +608,19 @@ module mvu_lsu_load_merge
 
       // Buffer entries; a dead load leaves nothing behind
       if (buf_valid_q && !buf_live) begin
-        buf_valid_q <= 1'b0;
-        fb_valid_q  <= '0;
+        buf_valid_q  <= 1'b0;
+        half_valid_q <= '0;
       end
-      if (em_push) begin
-        fb_valid_q[em_out_entry] <= 1'b0;
+      if (em_push && em_out_last_q) begin
+        half_valid_q[em_group_q[0]] <= 1'b0;
       end
       if (sg_write) begin
-        fb_valid_q[sg_entry] <= 1'b1;
-        if (!fb_valid_q[sg_entry] || (buf_claim && !buf_mine)) begin
-          fb_low_q[sg_entry] <= sg_off[4:0];
+        half_valid_q[sg_group[0]] <= 1'b1;
+        if (!half_valid_q[sg_group[0]] || (buf_claim && !buf_mine)) begin
+          half_low_q[sg_group[0]] <= sg_off[4:0];
         end
-        fb_high_q[sg_entry] <= 6'(sg_off[4:0]) + 6'(sg_size);
+        half_high_q[sg_group[0]]  <= 6'(sg_off[4:0]) + 6'(sg_size);
+        half_field_q[sg_group[0]] <= sg_field;
       end
       if (buf_claim) begin
         buf_valid_q <= 1'b1;
@@ -618,10 +629,11 @@ module mvu_lsu_load_merge
         buf_group_q <= sg_group;
         buf_nf_q <= merge_run.nf;
         buf_step_q <= merge_run.step;
+        buf_eew_q <= merge_run.eew;
         buf_vreg_q <= merge_run.vreg;
         if (!buf_mine) begin
-          fb_valid_q <= '0;
-          fb_valid_q[sg_entry] <= sg_write;
+          half_valid_q <= '0;
+          half_valid_q[sg_group[0]] <= sg_write;
         end
       end
       if (em_start && em_start_done) begin
@@ -645,6 +657,7 @@ module mvu_lsu_load_merge
         em_field_q <= '0;
         em_nf_q <= buf_nf_q;
         em_step_q <= buf_step_q;
+        em_eew_q <= buf_eew_q;
         em_vreg_q <= buf_vreg_q;
         em_entry_q <= buf_entry_q;
         em_tag_q <= buf_tag_q;

@@ -447,7 +447,8 @@ module mvu_lsu_store
   assign head_beats_sent = beats_sent[head_entry];
   assign head_done = entry_live(
       sq_valid_q[head_entry], sq_dead_q[head_entry], sq_slot_q[head_entry], flush_i
-  ) && sq_issued_q[head_entry] && sq_runs_q[head_entry] == '0 && head_beats_sent;
+  ) && sq_issued_q[head_entry] && sq_runs_q[head_entry] == '0 && head_beats_sent &&
+      !(sd_rq_valid_q && sd_rq_q.slot == sq_slot_q[head_entry]);
   assign cpl_req_o = head_done;
   assign cpl_slot_o = sq_slot_q[head_entry];
   assign entry_free_live = head_done && cpl_grant_i;

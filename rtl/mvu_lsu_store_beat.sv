@@ -179,7 +179,13 @@ module mvu_lsu_store_beat
 
   assign beat_entry = beat_run.entry;
   assign beat_active = run_head_q != aw_position || aw_partial_i;
-  assign beat_left = run_head_q != issue_left_q;
+  // A segment run can finish its beats before its last reads are asked, for
+  // fields that it does not store, so the head may pass runs still in the
+  // issue ring
+  logic [RunPtrW-1:0] left_ahead;
+
+  assign left_ahead = issue_left_q - run_head_q;
+  assign beat_left = left_ahead != '0 && left_ahead <= run_count_o;
   assign beat_skip = beat_run.nbytes == '0 || !entry_live_i[beat_entry] ||
       entry_tag_i[beat_entry] != beat_run.tag;
 
@@ -260,7 +266,7 @@ module mvu_lsu_store_beat
   logic [2:0] sg_group;
   logic sg_loaded, sg_read;
 
-  logic m_valid_q, m_beat_end_q, m_advance, seg_emit;
+  logic m_valid_q, m_beat_end_q, m_run_end_q, m_advance, seg_emit;
   logic [4:0] m_rot_q;
   logic [GROUP_BYTES-1:0] m_lanes_q, gather_strb_q;
   logic [GROUP_W-1:0] gather_data_q;
@@ -292,8 +298,10 @@ module mvu_lsu_store_beat
   assign sg_lane_end = 6'(sg_lane) + 6'(sg_size);
   assign sg_group = sg_off[7:5];
   assign sg_loaded = {1'b0, sg_group, sg_field} < {in_group, in_field};
-  assign m_advance = seg_active && m_valid_q &&
-      (!m_beat_end_q || (decided_beats_q != '0 && w_queue_ready));
+  // The last beat of a run waits until the run has asked for all its reads,
+  // so the store completes with no read of its own still to come
+  assign m_advance = seg_active && m_valid_q && (!m_beat_end_q ||
+      (decided_beats_q != '0 && w_queue_ready && (!m_run_end_q || beat_left)));
   assign seg_emit = m_advance && m_beat_end_q;
   assign sg_read = seg_active && sg_left != '0 && sg_loaded && (!m_valid_q || m_advance);
   assign shift = beat_run.seg ? m_rot_q : rotate;
@@ -325,6 +333,7 @@ module mvu_lsu_store_beat
       sg_left_q <= '0;
       m_valid_q <= 1'b0;
       m_beat_end_q <= 1'b0;
+      m_run_end_q <= 1'b0;
       m_rot_q <= '0;
       m_lanes_q <= '0;
       gather_strb_q <= '0;
@@ -349,6 +358,7 @@ module mvu_lsu_store_beat
           sg_left_q <= sg_left - TXN_BYTES_W'(sg_size);
           m_valid_q <= 1'b1;
           m_beat_end_q <= sg_lane_end[5] || sg_left == TXN_BYTES_W'(sg_size);
+          m_run_end_q <= sg_left == TXN_BYTES_W'(sg_size);
           m_rot_q <= sg_off[4:0] - sg_lane;
           m_lanes_q <= lane_range({1'b0, sg_lane}, sg_lane_end);
         end else if (m_advance) begin
@@ -508,6 +518,7 @@ module mvu_lsu_store_beat
   end
 
   assign idle_o = run_count_o == '0 && !w_queue_valid;
+
 
   `MVU_ASSERT_STABLE(WStable, axi_w_valid_o, axi_w_ready_i, axi_w_o, clk_i, rst_ni)
   `MVU_ASSERT(WriteQueueCount, w_queue_count <= WriteQueueCountW'(WriteQueueDepth), clk_i, rst_ni)

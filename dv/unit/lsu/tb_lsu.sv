@@ -2241,7 +2241,12 @@ module tb_lsu
           page_edge = Va4k + 64'h9000 - 64'((vlmax / 2) * nf * bytes + bytes);
           layout_case(mode_insn(MOP_UNIT, store, eew, eew, lmul8, nf, vlmax, 0, 1, vd, page_edge, 0, 0),
                       missed);
-          cases += 3;
+          // Resumed, with the page boundary after field 1 of the first segment,
+          // so the first run stores or loads only a part of one segment
+          page_edge = Va4k + 64'hb000 - 64'(3 * nf * bytes + bytes * 2);
+          layout_case(mode_insn(MOP_UNIT, store, eew, eew, lmul8, nf, vlmax, 3, 1, vd, page_edge, 0,
+                                0), missed);
+          cases += 4;
         end
       end
     end
