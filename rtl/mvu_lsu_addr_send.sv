@@ -174,8 +174,7 @@ module mvu_lsu_addr_send
 
   // A joined run ends at the line where a unit-stride burst would end
   assign start_full = txn_new.last || new_end[11:0] == '0;
-  assign join_full = start_full ||
-      (new_end[4:0] == '0 && new_end[9:5] - join_q.addr[9:5] == 5'd16);
+  assign join_full = start_full || (new_end[4:0] == '0 && new_end[9:5] - join_q.addr[9:5] == 5'd16);
   assign join_dead = insn_dead_i[join_insn_q] || slot_flushed(flush_i, join_q.slot);
 
   // A closing run folds into the joined run of its instruction

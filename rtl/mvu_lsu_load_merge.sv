@@ -507,11 +507,11 @@ module mvu_lsu_load_merge
     end else if (seg_beat && beat_head.meta.has_data) begin
       if (!buf_mine) begin
         buf_claim = !em_busy;
-        sg_write = !em_busy;
+        sg_write  = !em_busy;
       end else if (buf_group_q != sg_group) begin
-        em_start = !em_busy;
+        em_start  = !em_busy;
         buf_claim = !em_busy;
-        sg_write = !em_busy && buf_group_q[0] != sg_group[0];
+        sg_write  = !em_busy && buf_group_q[0] != sg_group[0];
       end else begin
         sg_write = !(em_busy && em_group_q[0] == sg_group[0]);
       end
@@ -683,7 +683,7 @@ module mvu_lsu_load_merge
   end
 
   assign main_ready = group_ready && !em_busy && !close_q;
-  assign beat_pop = main_pop || seg_pop;
+  assign beat_pop   = main_pop || seg_pop;
 
   // Group queue
   logic [1:0] group_count;

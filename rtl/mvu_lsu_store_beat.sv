@@ -177,7 +177,7 @@ module mvu_lsu_store_beat
   logic [  BeatW-1:0] burst_beat_q;
   logic [CreditW-1:0] decided_beats_q;
 
-  assign beat_entry = beat_run.entry;
+  assign beat_entry  = beat_run.entry;
   assign beat_active = run_head_q != aw_position || aw_partial_i;
   // A segment run can finish its beats before its last reads are asked, for
   // fields that it does not store, so the head may pass runs still in the
@@ -412,7 +412,8 @@ module mvu_lsu_store_beat
     w_new.strb = shifted_bytes & lanes;
     w_new.last = burst_last;
     if (beat_run.seg) begin
-      w_new.data = (gather_data_q & ~byte_expand(m_lanes_q)) | (shifted_data & byte_expand(m_lanes_q));
+      w_new.data = (gather_data_q & ~byte_expand(m_lanes_q)) |
+          (shifted_data & byte_expand(m_lanes_q));
       w_new.strb = gather_strb_q | (shifted_bytes & m_lanes_q);
     end
   end
