@@ -1073,9 +1073,12 @@ a run has ``seg`` set in ``mem_txn_t`` and carries these fields:
      - register byte of the first element
 
 Both sides of ``mvu_lsu_data`` spread the fields through a field buffer, a RAM
-of 16 groups. Take the group number G of an element as its byte offset in the
-field's register group divided by 32. Entry {G bit 0, field} holds group G of
-a field, so the buffer holds two group numbers of every field at once.
+of 16 groups. Each side has its own, because a segment load and a segment
+store can be in flight at once, and both sit in the RAM wrapper, so synthesis
+builds them from register-file macros rather than flops. Take the group number
+G of an element as its byte offset in the field's register group divided by
+32. Entry {G bit 0, field} holds group G of a field, so the buffer holds two
+group numbers of every field at once.
 
 A segment load goes through the reorder buffer and the drain like any run.
 The merge then takes the beat on the buffer output one field element per
@@ -1101,11 +1104,14 @@ with their byte enables into its own field buffer, at most one group number
 ahead of the element it is gathering. Each write beat is gathered one field
 element per cycle: the entry is read, the element is shifted onto its memory
 lane by the shifter of the other runs and merged into the beat with its byte
-enables, and the beat is queued once its last element is in. A run that
-ends inside a group number, at a fault for example, may gather its last
-element before it has asked for the fields that it does not store. Its last
-beat then waits until the run has asked for all its reads, and the store
-completes only once none of its reads is still presented.
+enables, and the beat is queued once its last element is in. The beat is
+gathered in the two-group window that other runs use for their source groups,
+since a segment run never needs it, and the buffer output enters the shifter
+where a new operand does. A run that ends inside a group number, at a fault
+for example, may gather its last element before it has asked for the fields
+that it does not store. Its last beat then waits until the run has asked for
+all its reads, and the store completes only once none of its reads is still
+presented.
 
 A run that starts in a group number that the previous run of its
 instruction already touched, after a page boundary inside a segment for

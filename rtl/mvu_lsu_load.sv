@@ -146,10 +146,31 @@ module mvu_lsu_load
   logic [EntryPtrW-1:0] lq_head_q, lq_tail_q;
   logic [LSU_TAG_W-1:0] tag_q;
 
-  // Issue ring, left once a run has its bursts
-  mem_txn_t issue_q[ISSUE_DEPTH];
-  entry_t issue_entry_q[ISSUE_DEPTH];
-  run_idx_t issue_ring_q[ISSUE_DEPTH];
+  // Issue ring, left once a run has its bursts. It keeps only the fields the
+  // read stage uses, because synthesis keeps that stage as its own module
+  // and would hold every field of a whole mem_txn_t here in flops.
+  typedef struct packed {
+    logic [PADDR_W-1:0]     addr;
+    logic [TXN_BYTES_W-1:0] nbytes;
+    logic                   first;
+    logic                   ordered;
+  } issue_run_t;
+
+  issue_run_t issue_q  [ISSUE_DEPTH];
+  mem_txn_t   issue_run[ISSUE_DEPTH];
+
+  always_comb begin
+    for (int index = 0; index < ISSUE_DEPTH; index++) begin
+      issue_run[index] = '0;
+      issue_run[index].addr = issue_q[index].addr;
+      issue_run[index].nbytes = issue_q[index].nbytes;
+      issue_run[index].first = issue_q[index].first;
+      issue_run[index].ordered = issue_q[index].ordered;
+    end
+  end
+
+  entry_t   issue_entry_q[ISSUE_DEPTH];
+  run_idx_t issue_ring_q [ISSUE_DEPTH];
   logic [IssuePtrW-1:0] issue_head_q, issue_tail_q, issue_ar;
 
   // Permission queue
@@ -218,7 +239,7 @@ module mvu_lsu_load
   ) u_read (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .issue_run_i      (issue_q),
+      .issue_run_i      (issue_run),
       .issue_entry_i    (issue_entry_q),
       .issue_ring_i     (issue_ring_q),
       .issue_push_i     (run_push),
@@ -544,7 +565,12 @@ module mvu_lsu_load
 
   always_ff @(posedge clk_i) begin
     if (run_push) begin
-      issue_q[issue_tail_q[IssueIdxW-1:0]] <= run_i;
+      issue_q[issue_tail_q[IssueIdxW-1:0]] <= '{
+          addr: run_i.addr,
+          nbytes: run_i.nbytes,
+          first: run_i.first,
+          ordered: run_i.ordered
+      };
       issue_entry_q[issue_tail_q[IssueIdxW-1:0]] <= push_entry;
       issue_ring_q[issue_tail_q[IssueIdxW-1:0]] <= run_tail_q[RunIdxW-1:0];
     end

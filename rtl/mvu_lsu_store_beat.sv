@@ -268,8 +268,7 @@ module mvu_lsu_store_beat
 
   logic m_valid_q, m_beat_end_q, m_run_end_q, m_advance, seg_emit;
   logic [4:0] m_rot_q;
-  logic [GROUP_BYTES-1:0] m_lanes_q, gather_strb_q;
-  logic [GROUP_W-1:0] gather_data_q;
+  logic [GROUP_BYTES-1:0] m_lanes_q;
   logic [GROUP_W-1:0] field_data;
   logic [GROUP_BYTES-1:0] field_bytes;
   logic seg_active;
@@ -336,7 +335,6 @@ module mvu_lsu_store_beat
       m_run_end_q <= 1'b0;
       m_rot_q <= '0;
       m_lanes_q <= '0;
-      gather_strb_q <= '0;
     end else begin
       if (field_take) begin
         in_seen_q  <= 1'b1;
@@ -348,7 +346,6 @@ module mvu_lsu_store_beat
       if (run_done_o) begin
         sg_started_q <= 1'b0;
         m_valid_q <= 1'b0;
-        gather_strb_q <= '0;
       end else begin
         if (sg_read) begin
           sg_started_q <= 1'b1;
@@ -364,18 +361,7 @@ module mvu_lsu_store_beat
         end else if (m_advance) begin
           m_valid_q <= 1'b0;
         end
-        if (seg_emit) begin
-          gather_strb_q <= '0;
-        end else if (m_advance) begin
-          gather_strb_q <= w_new.strb;
-        end
       end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (m_advance) begin
-      gather_data_q <= w_new.data;
     end
   end
 
@@ -389,33 +375,35 @@ module mvu_lsu_store_beat
   assign beat_emit = beat_emit_main || seg_emit;
   assign beat_next = run_head_q + RunPtrW'(beat_drop || (beat_emit && beat_last));
 
+  // Shifter sources. A segment element enters where a new operand does, and
+  // the window registers hold the beat being gathered, so the field buffer
+  // adds one mux level in front of the shifter and no register.
+  logic [GROUP_W-1:0] in_data;
+  logic [GROUP_BYTES-1:0] in_bytes;
+  logic low_from_in, low_from_prev;
+
+  assign in_data = beat_run.seg ? field_data : sd_opnd_i.a;
+  assign in_bytes = beat_run.seg ? field_bytes : new_bytes;
+  assign low_from_in = beat_run.seg || (take_group && !need_high);
+  assign low_from_prev = !beat_run.seg && !take_group && need_high;
+
+  // Bytes of the beat taken from the shifter, the rest being gathered bytes
+  logic [GROUP_BYTES-1:0] new_lanes, kept_lanes;
+
+  assign new_lanes  = beat_run.seg ? m_lanes_q : lanes;
+  assign kept_lanes = beat_run.seg ? ~m_lanes_q : '0;
+
   always_comb begin
-    if (beat_run.seg) begin
-      high_data  = field_data;
-      high_bytes = field_bytes;
-      low_data   = field_data;
-      low_bytes  = field_bytes;
-    end else if (take_group) begin
-      high_data  = sd_opnd_i.a;
-      high_bytes = new_bytes;
-      low_data   = need_high ? window_data_q : sd_opnd_i.a;
-      low_bytes  = need_high ? window_bytes_q : new_bytes;
-    end else begin
-      high_data  = window_data_q;
-      high_bytes = window_bytes_q;
-      low_data   = need_high ? window_prev_data_q : window_data_q;
-      low_bytes  = need_high ? window_prev_bytes_q : window_bytes_q;
-    end
+    high_data = (beat_run.seg || take_group) ? in_data : window_data_q;
+    high_bytes = (beat_run.seg || take_group) ? in_bytes : window_bytes_q;
+    low_data = low_from_in ? in_data : (low_from_prev ? window_prev_data_q : window_data_q);
+    low_bytes = low_from_in ? in_bytes : (low_from_prev ? window_prev_bytes_q : window_bytes_q);
     shifted_data = GROUP_W'({high_data, low_data} >> (8 * int'(shift)));
     shifted_bytes = GROUP_BYTES'({high_bytes, low_bytes} >> shift);
-    w_new.data = shifted_data;
-    w_new.strb = shifted_bytes & lanes;
+    w_new.data = (window_data_q & byte_expand(kept_lanes)) |
+        (shifted_data & ~byte_expand(kept_lanes));
+    w_new.strb = (beat_run.seg ? window_bytes_q : '0) | (shifted_bytes & new_lanes);
     w_new.last = burst_last;
-    if (beat_run.seg) begin
-      w_new.data = (gather_data_q & ~byte_expand(m_lanes_q)) |
-          (shifted_data & byte_expand(m_lanes_q));
-      w_new.strb = gather_strb_q | (shifted_bytes & m_lanes_q);
-    end
   end
 
   assign sd_opnd_ready_o = rst_ni && (opnd_stale || take_group || field_stale || field_take);
@@ -496,6 +484,7 @@ module mvu_lsu_store_beat
         beat_q <= '0;
         burst_beat_q <= '0;
         window_valid_q <= 1'b0;
+        window_bytes_q <= '0;
       end else begin
         if (beat_emit) begin
           beat_q <= beat_q + 1'b1;
@@ -506,15 +495,22 @@ module mvu_lsu_store_beat
           window_group_q <= new_group;
           window_bytes_q <= new_bytes;
           window_prev_bytes_q <= window_bytes_q;
+        end else if (seg_emit) begin
+          window_bytes_q <= '0;
+        end else if (m_advance) begin
+          window_bytes_q <= w_new.strb;
         end
       end
     end
   end
 
+  // A segment run gathers its beat in the window registers
   always_ff @(posedge clk_i) begin
     if (take_group) begin
       window_data_q <= sd_opnd_i.a;
       window_prev_data_q <= window_data_q;
+    end else if (m_advance) begin
+      window_data_q <= w_new.data;
     end
   end
 
