@@ -246,31 +246,39 @@ module mvu_lsu_data
   assign cpl_valid_o = cpl_valid_q;
   assign cpl_o = cpl_q;
 
-  // Bus error interrupt
-  logic irq_q;
+  // Bus error interrupt. The load side gives an error's address in the cycle
+  // after the error, from its line RAM, so for that one cycle the address
+  // is passed straight through and then kept.
+  logic irq_q, load_addr_next_q;
   logic [PADDR_W-1:0] irq_addr_q;
   logic error;
-  logic [PADDR_W-1:0] error_addr;
 
   assign error = load_err || store_err;
-  assign error_addr = load_err ? load_err_addr : store_err_addr;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       irq_q <= 1'b0;
       irq_addr_q <= '0;
+      load_addr_next_q <= 1'b0;
     end else begin
+      load_addr_next_q <= 1'b0;
       if (error && (!irq_q || bus_err_clear_i)) begin
         irq_q <= 1'b1;
-        irq_addr_q <= error_addr;
-      end else if (bus_err_clear_i) begin
-        irq_q <= 1'b0;
+        irq_addr_q <= store_err_addr;
+        load_addr_next_q <= load_err;
+      end else begin
+        if (bus_err_clear_i) begin
+          irq_q <= 1'b0;
+        end
+        if (load_addr_next_q) begin
+          irq_addr_q <= load_err_addr;
+        end
       end
     end
   end
 
   assign bus_err_irq_o = irq_q;
-  assign bus_err_addr_o = irq_addr_q;
+  assign bus_err_addr_o = load_addr_next_q ? load_err_addr : irq_addr_q;
   assign idle_o = load_idle && store_idle && !cpl_valid_q;
 
   `MVU_ASSERT_STABLE(TxnStable, txn_valid_i, txn_ready_o, txn_i, clk_i, rst_ni)

@@ -104,13 +104,14 @@ module mvu_lsu_load_read
   logic [IssuePtrW-1:0] issue_ar_q;
 
   // Read ids. A burst keeps the reorder buffer slot of its next beat, its
-  // load entry and its first line, which is the bus error address.
+  // load entry and its first line, which is the bus error address. The lines
+  // sit in a RAM, and an error's line comes out in the cycle after its beat.
   logic [NumIds-1:0] id_busy_q;
   logic [RobIdxW-1:0] id_next_q[NumIds];
   logic [IdCountW-1:0] id_count_q[NumIds];
   logic [BEAT_W-1:0] id_len_q[NumIds];
   entry_t id_entry_q[NumIds];
-  logic [LineW-1:0] id_line_q[NumIds];
+  logic [LineW-1:0] err_line;
 
   // Reorder buffer space
   logic [RobIdxW-1:0] rob_tail_q;
@@ -328,7 +329,6 @@ module mvu_lsu_load_read
       id_count_q[free_id] <= '0;
       id_len_q[free_id]   <= ar_len;
       id_entry_q[free_id] <= ar_entry;
-      id_line_q[free_id]  <= ar_addr[PADDR_W-1:5];
     end
     if (r_beat) begin
       id_next_q[beat_id_q]  <= id_next_q[beat_id_q] + 1'b1;
@@ -350,7 +350,23 @@ module mvu_lsu_load_read
 
   // Bus errors on read data
   assign err_valid_o = r_take && axi_r_i.resp[1];
-  assign err_addr_o = {id_line_q[axi_r_i.id], 5'b0};
+  assign err_addr_o = {err_line, 5'b0};
+
+  // An id is written only while it is free, and it stays busy until its last
+  // beat has left the take stage, so no id is written as it is read
+  mvu_ram_1r1w #(
+      .DEPTH(NumIds),
+      .WIDTH(LineW)
+  ) u_lines (
+      .clk_i    (clk_i),
+      .rd_en_i  (err_valid_o),
+      .rd_addr_i(axi_r_i.id),
+      .rd_data_o(err_line),
+      .wr_en_i  (ar_issue),
+      .wr_addr_i(free_id),
+      .wr_data_i(ar_addr[PADDR_W-1:5]),
+      .wr_mask_i('1)
+  );
   assign issue_ar_o = issue_ar_q;
 
   assign idle_o = id_busy_q == '0 && !ar_valid_q;
