@@ -83,8 +83,8 @@ is marked as a known failure and is listed in ``dv/known_failures.txt``.
        access), ``top/mem_kill`` (``vluxei64.v v8, (a0), v8`` over 16 pages,
        killed 0 to 132 cycles after its issue in steps of 12). ``top/mem_kill_progress``
        checks that a load counts as moved from its first read burst and that
-       repeated kills cannot flush it forever, and is a known failure until
-       the design follows that rule. The protocol models of ``make model``
+       repeated kills cannot flush it forever, and ``top/mem_irq_progress``
+       runs an ordered indexed load of 512 elements under interrupt kills. The protocol models of ``make model``
        check the commit rule.
    * - R7
      - A long ``vfsqrt.v``, then a load faulting at element 4, then a kill
@@ -153,7 +153,7 @@ is marked as a known failure and is listed in ``dv/known_failures.txt``.
      - low
      - Per-lane slices and depth parameters, so ``make pnr`` runs each unit
        at reduced size from one config and SDC.
-     - ``make pnr``, started but not yet completed on any unit (see the
+     - ``make pnr``, completed on ``mvu_ialu_lane`` only so far (see the
        known issues)
    * - S1
      - A ``vse`` retires before its writes are done, and a younger scalar

@@ -138,9 +138,15 @@ the window belongs to the access under test.
        for every strided, indexed and segment form, with no TLB or AXI
        request (``top/mem_vl0``) (C5)
    * - ``top/mem_kill_progress``
-     - the commit of long loads under kills, below (a known failure)
+     - the commit of long loads under kills, below
+   * - ``top/mem_irq_progress``
+     - a ``vloxei8.v`` of 512 elements on a 200-cycle memory under interrupt
+       kills responds, and the longest ``kill_i`` to ``kill_done_o`` is printed
+   * - ``top/kill_load``
+     - ``kill_i`` swept across the first ARVALID of a ``vle64.v`` whose second
+       page is slow or faulting
    * - ``top/mem_segment_beats``
-     - the beats of unit-stride segment accesses, below (a known failure)
+     - the beats of unit-stride segment accesses, below
    * - ``top/reset_response``
      - reset while the core holds ``resp_ready_i`` low with a response
        offered, once behind compute work and once with reads and writes
@@ -175,9 +181,7 @@ length of a kill with nothing older unanswered, the reissue after
 read one after the other, each in a round trip of at most the memory's
 latency L (200 cycles) and 40 more. The test also fails when a first read
 request takes more than 130 cycles after an issue, because the bound then
-no longer follows from the rule. The current design counts a load as moved
-only from its first register write, so the test is listed as a known
-failure.
+no longer follows from the rule.
 
 A unit-stride segment access of vl segments of nf fields of EEW bits from
 base b covers the bytes b to b + vl x nf x EEW / 8 - 1 and must move one
@@ -185,8 +189,7 @@ beat for each 32-byte line that holds any of them, in the AR beats of a
 load and the AW and W beats of a store, with exactly one strobe bit per
 byte. ``top/mem_segment_beats`` checks 52 accesses, loads and stores at nf 2
 to 8 and every EEW, from bases on and off a line start, four of them across
-a 4 KiB boundary. Segment stores still write one single-beat burst per field
-element, so the test is listed as a known failure.
+a 4 KiB boundary.
 
 Spike comparison
 ================
