@@ -424,7 +424,7 @@ seconds for 16 (not run again since).
        register write is a full-group write of a live load that has made its
        first move, never of a flushed load and never in its flush cycle.
      - 4 ids, 4 buffer slots, 2 runs, bursts of up to 2 beats, runs of up
-       to 64 bytes in 8 KiB
+       to 64 bytes in 8 KiB, no unit-stride segment runs
      - bounded, 10
    * - ``lsu_store``
      - ``mvu_lsu_store`` with its beat stage, followed through one watched

@@ -160,7 +160,9 @@ module lsu_load_top
   end
 
   // Runs are held until taken unless their load is flushed, and stay small,
-  // in an 8 KiB space and inside the register group they name
+  // in an 8 KiB space and inside the register group they name. Segment runs
+  // are left out, because their bytes land in several field groups, which
+  // the watched-byte checker does not place.
   logic held_q;
   mem_txn_t held_run_q;
   logic [VRF_BYTE_W:0] run_end, vreg_base;
@@ -168,7 +170,7 @@ module lsu_load_top
 
   assign run_end = {1'b0, run.vrf_byte} + (VRF_BYTE_W + 1)'(run.nbytes);
   assign vreg_base = (VRF_BYTE_W + 1)'({run.vreg, 6'b0});
-  assign run_fits = !run.store && run.nbytes <= TXN_BYTES_W'(64) &&
+  assign run_fits = !run.store && !run.seg && run.nbytes <= TXN_BYTES_W'(64) &&
       run.addr[PADDR_W-1:13] == '0 && run.addr[12:0] + 14'(run.nbytes) <= 14'(1 << 13) &&
       {1'b0, run.vrf_byte} >= vreg_base && run_end <= vreg_base + (VRF_BYTE_W + 1)'(512) &&
       run_end <= (VRF_BYTE_W + 1)'(NUM_GROUPS * GROUP_BYTES);
