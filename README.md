@@ -65,9 +65,13 @@ in flight, chained through a group-granular scoreboard.
 - Unit-stride, strided, indexed (ordered and unordered) and segment loads and
   stores at EEW 8 to 64, masked, resuming from vstart, mask loads and stores,
   whole-register loads and stores and fault-only-first loads, with a per-page
-  translation pre-pass and precise traps.
+  translation pre-pass and precise traps. Unit-stride segment accesses move
+  whole beats in the bursts of a unit-stride access of the same bytes and
+  write whole register groups.
 - Kill, registered at the port, with committed-instruction completion,
-  in-order responses, the bus-error interrupt and the idle output.
+  in-order responses, the bus-error interrupt and the idle output. A memory
+  instruction commits at its first bus request, so repeated interrupt kills
+  cannot hold it back forever.
 
 ## Build and test
 
@@ -87,13 +91,13 @@ picolibc-riscv64-unknown-elf. `.ci/run` installs the packages and runs it.
 | `make elab` | Yosys reads the whole design as synthesis does and fails on a latch, a combinational loop, an undriven bit or a multiply driven net, also after the coarse passes and on the flattened design |
 | `make test` | every line of `dv/tests.list`; prints `N passed, N failed` |
 | `make coverage` | `make test` built with line, branch and user coverage; fails below 90% lines or branches per unit or for the block, on an unreached cover point or on a failing test (exclusions in `dv/coverage_exclude.txt`) |
-| `make formal` | SymbiYosys proofs of the FIFO, the retire table, the sequencer's scoreboard and pre-pass rule, the register file's arbiters and the load path's read ids and reorder buffer; `FORMAL_FULL=1` adds the sequencer at full size |
+| `make formal` | SymbiYosys proofs of the FIFO, the retire table, the sequencer's scoreboard and pre-pass rule, the register file's arbiters, the load path's read ids and reorder buffer, the drain of loaded data into register writes and the store side; `FORMAL_FULL=1` adds the sequencer at full size and the load drain's full cover |
 | `make mutants` | planted faults of the units in `dv/mutants/ci_units` against their tests |
 | `make fpvec` | the FP acceptance run through the FMA, FP divide and reduction adder testbenches, `FPVEC_COUNT` sets per operation, format and rounding mode (one million by default), outside CI |
 | `make long` | each random top-level test once for `LONG_CYCLES` cycles (200,000 by default), outside CI |
 | `make synth`, `make synth-<unit>` | ORFS synthesis and timing on ASAP7 of the whole design or of one unit alone, with cells per unit and each unit's largest parts, outside CI |
 | `make pnr`, `make pnr-table` | ORFS layout of every unit (large units by lane or engine module) and the table of its results, outside CI |
-| `make netlist-test`, `make netlist-reset` | the `make synth` netlist of `mvu_top` running `top/top smoke 1` in Verilator, and leaving reset from unknown state in Icarus with every control output known, outside CI |
+| `make netlist-test`, `make netlist-reset` | the `make synth` netlist of `mvu_top` running `top/top smoke 1` in Verilator, and leaving reset from unknown state in Icarus with every control output known, outside CI; `NETLIST_UNIT=<unit>` puts one unit's netlist in the RTL instead |
 | `make model` | the Murphi protocol models, outside CI |
 
 CI runs fixed-seed samples of the FP vectors instead of `make fpvec`: 2,000
@@ -131,11 +135,11 @@ the register header for software in `sw/mvu_csr.h`.
 | FP divide unit acceptance run, one million sets per operation, format and rounding mode | no mismatch, at least 30% special | 0 mismatches in 258,000,000 sets over 258 combinations, 36.0% special (at least 35.0% in each) | `make fpvec` with `FPVEC_BENCHES=fdiv` |
 | line and branch coverage of the RTL over the test list | 90% per unit and for the block | block 99.8% lines, 99.6% branches; lowest unit `mvu_vrf` 96.5% lines, 94.7% branches | `make coverage` |
 | cover points (cover properties and covergroup bins) | every point reached | 53 of 55 properties (2 known issues), 218 of 218 bins | `make coverage` |
-| formal proofs | every task proved | 14 of 14 (2 full-size tasks run only with `FORMAL_FULL=1`) | `make formal` |
-| protocol models on the registered kill, commit and pre-pass rules | no counterexample | none (message model 106,674 states, memory-path model 57,532 states); each of the six decision variants gives its expected counterexample | `make model` |
+| formal proofs | every task proved | 17 of 17 (3 more tasks run only with `FORMAL_FULL=1`) | `make formal` |
+| protocol models on the registered kill, commit and pre-pass rules | no counterexample | none (message model 106,674 states, memory-path model 57,303 states); each of the six decision variants gives its expected counterexample | `make model` |
 | mutants M02 and M09, equivalence with the design | proved equivalent or killed | both proved equivalent on this RTL (995 and 33 partitions) | `dv/mutants/prove.sh` |
 | top-level testbench speed | none | 20,936 cycles in 5.9 s of CPU (about 3,500 cycles per CPU-second, on a machine shared with other runs) | `make test` (`top/top random 1`) |
-| long random runs, 200,000 cycles each | no failure | `random`, `random_fault`, `random_units`, `random_units_fault`, `random_illegal` and `random_perm` passed, 206,711 to 222,944 cycles and 10,657 to 16,752 instructions each; `random_mem` failed at 430,657 cycles (known issue) | `make long` |
+| long random runs, 200,000 cycles each | no failure | `random`, `random_fault`, `random_units`, `random_units_fault`, `random_illegal` and `random_perm` passed, 206,711 to 222,944 cycles and 10,657 to 16,752 instructions each; `random_mem` passed at 331,494 cycles and 3,175 instructions after the load commit rule | `make long` |
 | CI, `.ci/run` on a clean clone, 8 cores | 30 minutes | 1,492 s on a machine shared with other runs (lint 79 s, then elab 290 s, formal 82 s and coverage 986 s side by side, then mutants 423 s) | `.ci/run` |
 
 All figures in this table except the acceptance runs, the long runs and CI
@@ -160,13 +164,17 @@ budget is redesigned.
 | `mvu_fma` | 152,760 | 155,000 | +533 ps |
 | `mvu_fdiv` | 106,065 | 105,000 | +611 ps |
 | `mvu_perm` | 70,797 | 70,000 | +61 ps |
-| `mvu_lsu_addr` | 37,763 | 40,000 | +457 ps |
-| `mvu_lsu_data` | 66,443 | 65,000 | +527 ps |
+| `mvu_lsu_addr` | 39,423 | 40,000 | +281 ps |
+| `mvu_lsu_data` | 64,269 | 65,000 | +337 ps |
 
 The `mvu_fma` row was measured before its dispatch ready was tied high and
-one unused assignment was removed, and the rows of the memory units before
-the removal of two unused package constants. The other rows were measured on
-the RTL of this build.
+one unused assignment was removed, and the `mvu_lsu_addr` row before the
+load commit rule, which does not touch that unit. The other rows were
+measured on the RTL of this build. The two field buffers of the segment
+path in `mvu_lsu_data` and the error-address table of its read ids are
+register-file macros, which the cell counts leave out; the unit's area with
+them fell from 14,495 to 13,170 um2 between the first and the last
+segment design.
 
 `make synth` of the whole of `mvu_top` was run on the RTL of the previous
 build, before the unit-boundary registers, the load commit rule and the
@@ -203,67 +211,79 @@ both leave reset with their control outputs known.
 
 Each line is a known gap of this build and its reason.
 
-- `top/top random_mem` fails at seeds 1, 2, 3, 4, 6, 7 and 8: an ordered
-  indexed load (`vloxei8.v` or `vloxei16.v`) never responds. The core model
-  of that test kills for an interrupt about once every 333 cycles and
-  reissues the load each time. The load reads one element per memory round
-  trip of 20 to 200 cycles and counts as committed only at its first
-  register write, so it is flushed by every kill before it commits. The
-  specification gives no forward-progress rule under kills. Seed 5 passes,
-  and in a scratch copy of the test with 3 kills in 10,000 cycles every seed
-  passed.
-- Unit-stride segment accesses move one field element per run instead of
-  full beats (`unit/lsu segment_beats 1`): `vsseg4e32` writes 64 single-beat
-  bursts for 8 lines and `vlseg4e32` makes 64 register writes for 8 groups.
-- Two cover points are not reached by any test (`make coverage`, listed in
-  `dv/known_failures.txt`): a trap that blocks responses with more than one
-  entry behind it in the `unit/issue` bench (the proof's cover task reaches
-  it), and a reset while a response is offered and not taken at the top
-  level.
+- Unit-stride segment accesses spread each beat into, and gather it from,
+  the field buffers one field element per cycle, so an EEW 8 segment
+  access moves about one byte per cycle. Runs of a masked segment access
+  break at each inactive segment, so a line can be read or written twice. At
+  a fault or a fault-only-first trim in the last segment a load writes every
+  field of each group it touches, with no byte enabled for a field that has
+  no element. The load merge stays about 2,500 cells above its size before
+  whole-beat segments.
+- `bus_err_addr_o` comes straight from a register-file macro's output in the
+  cycle of the interrupt, so its timing depends on the output budget of the
+  block's parent.
+- A kill can wait long for `kill_done_o`. A memory instruction now commits
+  at its first bus request, so a kill that follows must wait for its
+  response, which comes when its whole pre-pass has cleared. For an ordered
+  indexed load over many pages the pre-pass runs only a few elements ahead
+  of the data phase, so `top/top mem_irq_progress 1` (a 512-element
+  `vloxei8.v` on a 200-cycle memory) measured 100,733 cycles from `kill_i`
+  to `kill_done_o`.
 - `mvu_vrf` is 106,292 cells, 6.3% past its budget of 100,000
   (`make synth-mvu_vrf`). About 3,000 of them are buffers on operand fields
   that are constant zero because a requester never reads that operand, which
-  the unit's ports force on it. `mvu_lsu_data` is 66,443 cells, 2.2% past
-  65,000 and past the 60,000 that its area fix once aimed at, and `mvu_perm`
-  is 70,797, 1.1% past 70,000. `mvu_fdiv` measured 106,065 cells, 1.0% past
-  105,000, and 104,802 cells on the RTL one step before, which differs only
-  outside its lanes. The difference lies in the lanes, so it is the spread
-  between synthesis runs, which also moved its worst slack from +487 ps to
-  +611 ps.
+  the unit's ports force on it. `mvu_perm` is 70,797, 1.1% past 70,000.
+  `mvu_fdiv` measured 106,065 cells, 1.0% past 105,000, and 104,802 cells on
+  the RTL one step before, which differs only outside its lanes. The
+  difference lies in the lanes, so it is the spread between synthesis runs,
+  which also moved its worst slack from +487 ps to +611 ps.
 - `mvu_perm` meets 400 MHz alone with only +61 ps, on the path from the
   operand input into the move engine's pack register (`make synth-mvu_perm`).
+  After global routing, `mvu_perm_move` has +16.3 ps on a path into the same
+  register.
 - Channels between units with logic on both sides of the boundary remain:
   the dispatch handshake, the chaining loop (`wr_done`, `vrf_rq_valid`,
   `rq_ready`), the operand and write stalls (`opnd_ready`, `wr_ready`),
   `rd_done`, the requests and writes of `mvu_perm`, the write ports of
   `mvu_fma` and `mvu_imul` and the channels driven from logic in the memory
-  units. The architecture document lists them with the logic depth on each
-  side and what a register would cost. They were counted in gate levels of
-  each unit synthesized alone, and their delay across the boundary has not
-  been measured, because the whole design was not synthesized again.
-- `make synth` of the whole design was run on earlier RTL (see above) and not
-  again on this build. On its netlist `make netlist-reset` failed on `resp_o`,
-  which is fixed in the RTL but not rerun on a whole-design netlist.
-- `make pnr` has not completed on any unit. The first run, `mvu_perm_mask`
-  (19,287 cells), was stopped after about 95 minutes of detailed routing at
-  1,190 router DRC violations after its third iteration, with +97.6 ps setup
-  and +39.2 ps hold slack after global routing. `mvu_seq` (51,285 cells) has
-  no lane or engine module to lay out on its own and no depth to reduce, so
-  its layout stops at the cell check. In this OpenROAD version
-  `find_timing_paths` in `syn/report.tcl` appears to ignore `-corner`, so
-  the per-path tables of the reports may mix corners (read in its argument
-  parsing, not tested).
-- `make netlist-test` (the whole-design netlist running `top/top smoke 1` in
-  Verilator) had not finished building when this build was cut, so it has
-  no result.
-- The formal proofs leave out the drain of the load path's reorder buffer
-  into register writes, the store side and the ordering between loads and
-  stores. The arbiters' grant is proved only against the bids that beat a
-  request, because oldest-first order lets a younger slot wait without
-  bound. The pre-pass rule is proved for compute writes only, since memory
-  writes are not gated by `mvu_seq`. The sequencer and the load path's read
-  side are proved at reduced size in CI (full-size sequencer with
+  units (`moved`, `txn_ready`, `lsu_kill_busy`). The architecture document
+  lists them with the logic depth on each side and what a register would
+  cost. They were counted in gate levels of each unit synthesized alone.
+  Registering the commit pointer lengthens the path from `moved` in
+  `mvu_lsu_data` into `mvu_seq` (4 to 13 levels on the `mvu_seq` side).
+- `make synth` of the whole design was last completed on the RTL of the
+  previous build (see above), and the netlist tests ran on that netlist.
+- `make pnr` has completed one unit, `mvu_ialu_lane` (8,238 cells, every net
+  routed, no DRC violation, setup +56.2 ps and hold +104.7 ps at WC, +806.7
+  and +51.5 ps at BC, 67 minutes). `mvu_perm_mask` was stopped in detailed
+  routing at 1,592 violations after its second iteration, for lack of time
+  and memory on a shared machine. `mvu_imul_lane`, `mvu_fdiv_lane`,
+  `mvu_perm_red` and `mvu_perm_move` ran to global routing with positive
+  slack at both corners (estimated parasitics). `mvu_vrf_lane`, `mvu_issue`,
+  `mvu_lsu_addr`, `mvu_fma_lane` and `mvu_lsu_data` were not started.
+  `mvu_seq` (52,091 cells) has no lane or engine module and no size
+  parameter, so it is not laid out. The fast-corner Liberty files have arcs
+  on XOR2, XNOR2 and half-adder cells that the slow-corner ones lack
+  (STA-1111 warnings), so fast-corner timing of those cells may be off.
+- The proofs of the load drain and the store side are bounded at depths 10
+  and 7, which reach one load's first register writes and a store's first W
+  beat. They leave out unit-stride segment runs. With them the load drain
+  proof fails at step 7 on `ByteBeforeCompletion`; its watched-byte checker
+  places a run's bytes in one register group while a segment run spreads
+  them over several, and the counterexample was not analysed further.
+  Segment data is checked in simulation against the reference model. The
+  proofs also leave out masked writes, error responses, the ordering between
+  loads and stores and W beats sent ahead of their AW. The arbiters'
+  absolute bound holds only for the oldest bid of a bank; younger bids can
+  wait without bound behind older traffic. The pre-pass rule is proved for
+  compute writes only, since memory writes are not gated by `mvu_seq`. The
+  sequencer and the load path's read side are proved at reduced size in CI
+  (full-size sequencer and the load drain's full cover with
   `make formal FORMAL_FULL=1`).
+- The netlist test runs only `top/top smoke 1` on the whole netlist, which
+  uses no arithmetic unit but the integer ALU. The in-place cell translation
+  of `make netlist-test` is checked by passing runs and one planted netlist
+  fault, not by an equivalence proof.
 - `make elab` checks after `opt` and `memory -nomap` only. A driver that
   `fsm`, `wreduce`, `peepopt`, `alumacc` or `share` would strip is seen by
   synthesis, not by `make elab`.
@@ -271,23 +291,29 @@ Each line is a known gap of this build and its reason.
   as covered. The exclusion of the `default` arm of `mvu_vrf_write_arb`
   claims it unreachable, yet `top/top ialu 2` and `ldst 2` reach it, most
   likely in that way. The exclusion of arms that end in `return` removes 109
-  points that Verilator cannot count.
+  points that Verilator cannot count. With a partial `COV_LIST`,
+  `dv/coverage.py` reports a listed miss as met when the point is not in the
+  run at all.
 - Chaining from the ALU to a store at LMUL 8 takes 3 cycles inside the
   block, at its target with no margin (2 before the register file's operand
   read-ahead); the cause is not analysed.
-- `top/top random_mem 4` and `perm_fred_nan 1` need about 160 to 260 seconds
-  on a loaded machine, close to the runner's 300-second limit.
+- `top/top random_mem` (85 to 171 s per seed) and `perm_fred_nan 1` run long
+  on a loaded machine, within the runner's 300-second limit.
 - `top/top mem_reset 1` passes, but its reset points follow the observed
   TLB and bus handshakes of one access, so a timing change elsewhere can
   move them off the state the test means to reach.
+- The bound of `top/top mem_kill_progress 1` uses margins of its own (100
+  cycles for a kill, 20 for the reissue, 40 per element), and the test
+  assumes a translation buffer of fewer than 64 entries, which the
+  specification does not give.
 - A load may wait longer than it needs behind completed stores, because
   completed stores are kept as two byte spans.
 - An instruction with vl 0 can complete in the ALU and the FP divide unit
   before older instructions of the same unit.
 - The protocol models take a TLB request in the step that raises it. The
   specification allows a flushed pre-pass to withdraw its request, which the
-  RTL never does and the models do not cover.
-- CI took 1,492 seconds in its last run, inside the 30-minute limit but well
-  past the aim of about ten minutes, and with little margin on a machine
-  shared with other runs. The coverage run of the
-  test list is its longest part.
+  RTL never does and the models do not cover. The models give each program at
+  most one interrupt, so they cannot show a livelock under repeated kills.
+- CI took 1,492 seconds on 8 cores in the last measured run, inside its
+  half-hour aim, with little margin for a machine with fewer cores. The
+  coverage run of the test list is its longest part.
