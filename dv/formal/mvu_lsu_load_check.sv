@@ -161,11 +161,14 @@ module mvu_lsu_load_check
   `MVU_ASSUME(MoveWhenAsked, move_grant_i, move_req_o && !flush_i.valid, clk_i, rst_ni)
   `MVU_ASSUME(CompletionWhenAsked, cpl_grant_i, cpl_req_o, clk_i, rst_ni)
 
-  `MVU_WITNESS(ByteWritten, watch_live_q && write_fire && write_covers &&
-               wr_o.slot == watch_slot_q, clk_i, rst_ni)
-  `MVU_WITNESS(WatchedLoadCompletes, watch_live_q && cpl_fire && cpl_slot_o == watch_slot_q,
-               clk_i, rst_ni)
-  `MVU_WITNESS(YoungerWritesAfter, watch_q && write_fire && after_watch_q[wr_o.slot], clk_i,
-               rst_ni)
+  // The witnesses follow the watched byte, so they exist only with WATCH on
+  if (WATCH) begin : g_witness
+    `MVU_WITNESS(ByteWritten, watch_live_q && write_fire && write_covers &&
+                 wr_o.slot == watch_slot_q, clk_i, rst_ni)
+    `MVU_WITNESS(WatchedLoadCompletes, watch_live_q && cpl_fire && cpl_slot_o == watch_slot_q,
+                 clk_i, rst_ni)
+    `MVU_WITNESS(YoungerWritesAfter, watch_q && write_fire && after_watch_q[wr_o.slot], clk_i,
+                 rst_ni)
+  end
 
 endmodule

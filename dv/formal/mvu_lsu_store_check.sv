@@ -210,10 +210,13 @@ module mvu_lsu_store_check
   `MVU_ASSUME(CompletionWhenAsked, cpl_grant_i, cpl_req_o, clk_i, rst_ni)
   `MVU_ASSUME(ResponseOfSentBurst, axi_b_valid_i, unanswered_q != '0, clk_i, rst_ni)
 
-  `MVU_WITNESS(ByteSent, w_fire && w_covers, clk_i, rst_ni)
-  `MVU_WITNESS(WatchedStoreCompletes, watch_live_q && cpl_fire && cpl_slot_o == watch_slot_q,
-               clk_i, rst_ni)
-  `MVU_WITNESS(YoungerBurstAfter, watch_live_q && move_fire && after_watch_q[move_slot_o], clk_i,
-               rst_ni)
+  // The witnesses follow the watched byte, so they exist only with WATCH on
+  if (WATCH) begin : g_witness
+    `MVU_WITNESS(ByteSent, w_fire && w_covers, clk_i, rst_ni)
+    `MVU_WITNESS(WatchedStoreCompletes, watch_live_q && cpl_fire && cpl_slot_o == watch_slot_q,
+                 clk_i, rst_ni)
+    `MVU_WITNESS(YoungerBurstAfter, watch_live_q && move_fire && after_watch_q[move_slot_o], clk_i,
+                 rst_ni)
+  end
 
 endmodule
