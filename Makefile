@@ -3,7 +3,7 @@ BUILD ?= build
 TOP_F := rtl/mvu_top.f
 export TMPDIR ?= /tmp
 
-.PHONY: all check check-coverage-mutants lint test elab mutants coverage model fpvec long formal clean
+.PHONY: all check lint test elab mutants coverage model fpvec long formal clean
 
 all: check
 
@@ -12,18 +12,27 @@ timed-%:
 	@start=$$(date +%s); $(MAKE) --no-print-directory $*; status=$$?; \
 	echo "make $*: $$(( $$(date +%s) - start )) s wall time, exit $$status"; exit $$status
 
-# The test command that CI runs. Elaboration is one long Yosys process, so
-# it runs beside the coverage run, the mutants and the proofs. The coverage
-# run builds the test list with coverage and gives its verdicts, so the list
-# runs once. The mutants run even when a coverage figure is missed, and the
-# check fails afterwards.
+# The test command that CI runs. Every check runs side by side, and each
+# prints its wall time and exit status; -k runs them all when one fails.
+# The test inputs are made once, before the coverage run and the mutants.
 check:
-	@$(MAKE) --no-print-directory timed-lint
-	$(MAKE) --no-print-directory -j3 --output-sync=target timed-elab check-coverage-mutants timed-formal
+	@$(MAKE) --no-print-directory -k -j5 --output-sync=target \
+		timed-lint timed-elab timed-formal timed-coverage timed-mutants
 
-check-coverage-mutants:
-	@$(MAKE) --no-print-directory timed-coverage; status=$$?; \
-	$(MAKE) --no-print-directory timed-mutants && exit $$status
+# FP vector samples and the Spike programs' images and replay files
+INPUTS := $(BUILD)/inputs.done
+timed-coverage timed-mutants: $(INPUTS)
+$(INPUTS): $(wildcard dv/ref/*.py dv/unit/*/gen_*.py dv/unit/fdiv/fpvec.list dv/spike/* dv/tests/cases/*)
+	mkdir -p $(BUILD)
+	python3 dv/ref/gen_fp_vectors.py --out $(BUILD)/fpvec/ci --count 2000 --seed 1
+	python3 dv/unit/fma/gen_fma_vectors.py --op all --width all --rm all --count 2000 --seed 1 \
+		> $(BUILD)/fpvec/fma_sample.txt
+	python3 dv/unit/perm_fadd/gen_perm_fadd_vectors.py --op all --width all --rm all --count 2000 --seed 1 \
+		> $(BUILD)/fpvec/perm_fadd_sample.txt
+	python3 dv/unit/fdiv/gen_fdiv_vectors.py --list dv/unit/fdiv/fpvec.list --count 100 --seed 1 \
+		> $(BUILD)/fpvec/fdiv_sample.txt
+	bash dv/spike/run_spike.sh $(BUILD)/spike
+	touch $@
 
 lint:
 	verilator --lint-only -Wall rtl/lint.vlt -f $(TOP_F) --top-module mvu_top
@@ -33,34 +42,17 @@ elab:
 	mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/elab.log -c syn/elab.tcl
 
-test:
+test: $(INPUTS)
 	mkdir -p $(BUILD)
-	python3 dv/ref/gen_fp_vectors.py --out $(BUILD)/fpvec/ci --count 2000 --seed 1
-	python3 dv/unit/fma/gen_fma_vectors.py --op all --width all --rm all --count 2000 --seed 1 \
-		> $(BUILD)/fpvec/fma_sample.txt
-	python3 dv/unit/perm_fadd/gen_perm_fadd_vectors.py --op all --width all --rm all --count 2000 --seed 1 \
-		> $(BUILD)/fpvec/perm_fadd_sample.txt
-	python3 dv/unit/fdiv/gen_fdiv_vectors.py --list dv/unit/fdiv/fpvec.list --count 100 --seed 1 \
-		> $(BUILD)/fpvec/fdiv_sample.txt
-	bash dv/spike/run_spike.sh $(BUILD)/spike
 	BUILD=$(BUILD) bash dv/run_tests.sh dv/tests.list
 
-mutants:
+mutants: $(INPUTS)
 	BUILD=$(BUILD) bash dv/mutants/run.sh
 
 # Line and branch coverage of the RTL and the cover points, over the tests of
 # COV_LIST (dv/tests.list by default). Its runs give the same verdicts as
 # make test, from benches built with coverage.
-coverage:
-	mkdir -p $(BUILD)
-	python3 dv/ref/gen_fp_vectors.py --out $(BUILD)/fpvec/ci --count 2000 --seed 1
-	python3 dv/unit/fma/gen_fma_vectors.py --op all --width all --rm all --count 2000 --seed 1 \
-		> $(BUILD)/fpvec/fma_sample.txt
-	python3 dv/unit/perm_fadd/gen_perm_fadd_vectors.py --op all --width all --rm all --count 2000 --seed 1 \
-		> $(BUILD)/fpvec/perm_fadd_sample.txt
-	python3 dv/unit/fdiv/gen_fdiv_vectors.py --list dv/unit/fdiv/fpvec.list --count 100 --seed 1 \
-		> $(BUILD)/fpvec/fdiv_sample.txt
-	bash dv/spike/run_spike.sh $(BUILD)/spike
+coverage: $(INPUTS)
 	BUILD=$(BUILD) python3 dv/coverage.py $(or $(COV_LIST),dv/tests.list)
 
 .PHONY: coverage

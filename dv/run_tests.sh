@@ -34,9 +34,6 @@ build_bench() {
 }
 export -f build_bench
 
-printf '%s\n' $benches | xargs -P "$(( (jobs + 1) / 2 ))" -I{} bash -c \
-  'build_bench "$0" "$1" "$2" || echo "BUILD FAILED: $0 (log in $1/${0##*/}.build.log)"' {} "$build" "$opt_mk"
-
 run_one() {
   local build=$1 limit=$2 bench=$3 test=$4 seed=$5; shift 5
   local name=${bench##*/}
@@ -56,7 +53,35 @@ run_one() {
 }
 export -f run_one
 
-results=$(printf '%s\n' "${lines[@]}" | xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$@"' "$build" "$limit")
+# Builds and runs are scheduled by make, so the tests of a bench start as
+# soon as it is built. Benches with the most lines build first, and at most
+# half as many builds as jobs run at once, since each compiles on two cores.
+schedule=$build/schedule.mk
+{
+  echo "SHELL := /bin/bash"
+  count=0; targets=""
+  for bench in $(printf '%s\n' "${lines[@]}" | awk '{ n[$1]++ } END { for (b in n) print n[b], b }' | sort -k1,1nr -k2 | awk '{print $2}'); do
+    id=${bench//\//.}
+    lane=$(( count % ((jobs + 1) / 2) )); count=$((count + 1))
+    echo "build.$id: | ${previous[$lane]:-}"
+    echo "	@build_bench '$bench' '$build' '$opt_mk' || echo \"BUILD FAILED: $bench (log in $build/${bench##*/}.build.log)\""
+    previous[$lane]=build.$id
+    targets="$targets build.$id"
+  done
+  index=0
+  for line in "${lines[@]}"; do
+    bench=${line%% *}
+    printf '%s\n' "$line" > "$build/line.$index"
+    echo "run.$index: build.${bench//\//.}"
+    echo "	@xargs -a '$build/line.$index' bash -c 'run_one \"\$\$0\" \"\$\$@\"' '$build' '$limit'"
+    targets="$targets run.$index"; index=$((index + 1))
+  done
+  echo ".PHONY: all$targets"
+  echo "all:$targets"
+} > "$schedule"
+output=$(env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make --no-print-directory -s -k -j "$jobs" -f "$schedule" all)
+grep -E '^(build time|BUILD FAILED)' <<< "$output"
+results=$(grep -E '^(PASS|FAIL) ' <<< "$output")
 printf '%s\n' "$results" | sort
 
 # Summed run time per bench, from the seconds on each result line

@@ -6,6 +6,17 @@ units=$(grep -v '^#' dv/mutants/ci_units 2>/dev/null | tr '\n' ' ')
 work=${BUILD:-build}/mutants
 mkdir -p "$work"
 
+# A mutant differs from the design in one line, so most of its C++ is the
+# same as that of the unmutated bench, and ccache serves it
+build_copy() {
+  local dir=$1 bench=$2
+  (cd "$dir" && verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+     --x-assign unique --x-initial unique \
+     -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" -f "dv/$bench/${bench##*/}.f" \
+     --top-module "tb_${bench##*/}" -Mdir obj -o tb > build.log 2>&1)
+}
+export -f build_copy
+
 run_mutant() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 bench=$6 test=$7 seed=$8 work=$9 extra=${10}
   local dir=$work/$id name=${bench##*/}
@@ -33,10 +44,7 @@ indent = lines[line - 1][: len(lines[line - 1]) - len(lines[line - 1].lstrip())]
 lines[line - 1] = indent + new
 open(path, "w").write("\n".join(lines))
 PY
-  (cd "$dir" && verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
-     --x-assign unique --x-initial unique \
-     -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" -f "dv/$bench/$name.f" --top-module "tb_$name" -Mdir obj -o tb > build.log 2>&1) \
-    || { echo "$id NOBUILD"; return; }
+  build_copy "$dir" "$bench" || { echo "$id NOBUILD"; return; }
   # Plusargs of the test line; @BUILD@ is this run's build folder, which holds
   # the vectors that make test generated
   (cd "$dir" && timeout 300 obj/tb +test="$test" +seed="$seed" +verilator+seed+"$seed" \
@@ -53,10 +61,20 @@ PY
 export -f run_mutant
 build_abs=$(realpath "${BUILD:-build}")
 export build_abs
+if command -v ccache > /dev/null; then
+  export OBJCACHE=ccache CCACHE_DIR=$(realpath "$work")/ccache CCACHE_BASEDIR=$(realpath "$work")
+  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+fi
 
 rows=$(grep -v '^#' "$table" | awk -F'\t' -v units="$units" '
   { split(units, u, " "); for (i in u) if ($2 ~ ("rtl/mvu_" u[i])) { print; break } }')
 [ -n "$rows" ] || { echo "no mutants for the units in CI"; exit 1; }
+# The unmutated benches are built first to fill the cache
+if [ -n "${OBJCACHE:-}" ]; then
+  printf '%s\n' "$rows" | awk -F'\t' '{ split($7, test, " "); print test[1] }' | sort -u |
+    xargs -P "$(( (${JOBS:-$(nproc)} + 1) / 2 ))" -I{} bash -c \
+      'dir=$0/base.${1//\//.}; rm -rf "$dir"; mkdir -p "$dir"; cp -r rtl dv "$dir"/; build_copy "$dir" "$1"; rm -rf "$dir"' "$work" {}
+fi
 results=$(printf '%s\n' "$rows" | while IFS=$'\t' read -r id file line kind old new test; do
   read -r bench tname seed extra <<< "$test"
   printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$bench" "$tname" "$seed" "$work" "$extra"

@@ -75,15 +75,21 @@ in flight, chained through a group-granular scoreboard.
 
 ## Build and test
 
-The test command is `make check`. It runs `make lint`, then `make elab`,
-`make formal` and `make coverage` side by side, and `make mutants` after the
-coverage run. `make coverage` builds every bench of `dv/tests.list` with
-coverage and runs the list, so its verdicts are those of `make test` and the
-list runs once. Each target prints its wall time and exit status. The check
+The test command is `make check`. It makes the test inputs (FP vector
+samples, and the Spike programs' images and replay files) once, and runs
+`make lint`, `make elab`, `make formal`, `make coverage` and `make mutants`
+side by side; each prints its wall time and exit status, and a failure of
+one does not stop the others. `make coverage` builds every bench of
+`dv/tests.list` with coverage and runs the list, so its verdicts are those
+of `make test` and the list runs once. The test runner schedules builds and
+runs with make, so the tests of a bench start as soon as it is built. The
+mutant runner builds each unmutated bench first and then each mutant
+through ccache, which serves all but the mutated module's C++. The check
 needs Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with
 bitwuzla and Verible on the PATH, the Python packages softfloatpy and spike,
-and the Debian packages gcc-riscv64-unknown-elf and
-picolibc-riscv64-unknown-elf. `.ci/run` installs the packages and runs it.
+and the Debian packages gcc-riscv64-unknown-elf,
+picolibc-riscv64-unknown-elf and ccache. `.ci/run` installs the packages
+and runs it.
 
 | target | what it does |
 |---|---|
