@@ -23,9 +23,9 @@ coroutines = $(shell grep -s -l -m 1 '^VlCoroutine' $*.cpp)
 EOF
 
 build_bench() {
-  local bench=$1 out=$2 opt_mk=$3
+  local bench=$1 out=$2 opt_mk=$3 threads=$4
   local name=${bench##*/} start=$SECONDS
-  verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+  verilator --binary --timing --assert -j "$threads" -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique --output-groups 0 \
     -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2 -f $opt_mk" \
     -f "dv/$bench/$name.f" --top-module "tb_$name" -Mdir "$out/$name" \
@@ -55,7 +55,8 @@ export -f run_one
 
 # Builds and runs are scheduled by make, so the tests of a bench start as
 # soon as it is built. Benches with the most lines build first, and at most
-# half as many builds as jobs run at once, since each compiles on two cores.
+# half as many builds as jobs run at once, each on two cores. The first is
+# the one with the most tests, so it takes every core.
 schedule=$build/schedule.mk
 {
   echo "SHELL := /bin/bash"
@@ -64,7 +65,8 @@ schedule=$build/schedule.mk
     id=${bench//\//.}
     lane=$(( count % ((jobs + 1) / 2) )); count=$((count + 1))
     echo "build.$id: | ${previous[$lane]:-}"
-    echo "	@build_bench '$bench' '$build' '$opt_mk' || echo \"BUILD FAILED: $bench (log in $build/${bench##*/}.build.log)\""
+    threads=2; [ $count -eq 1 ] && threads=$jobs
+    echo "	@build_bench '$bench' '$build' '$opt_mk' $threads || echo \"BUILD FAILED: $bench (log in $build/${bench##*/}.build.log)\""
     previous[$lane]=build.$id
     targets="$targets build.$id"
   done
