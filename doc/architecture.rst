@@ -560,8 +560,9 @@ operand out. A read lands, spread, in the operand's queue entry in the cycle
 after its grant. A position is pushed once every operand has passed it, and
 its beat is offered in the next cycle, so a request whose reads are granted in
 the cycle it is accepted gives its beat two cycles later. The mask window is
-taken from the v0 shadow at the push, and the WAR release (``rd_done``) of the
-position is reported in the same cycle. Pushes go in request order, one per
+taken from the v0 shadow at the push. The WAR release (``rd_done``) of the
+position leaves from a register in the cycle after the push, which is the
+earliest cycle its beat can leave too. Pushes go in request order, one per
 cycle.
 
 Because the operands walk apart, one operand can read ahead of the others
@@ -1449,9 +1450,9 @@ channel goes to several units, the deepest is given.
    * - ``rd_done``
      - vrf
      - seq
-     - 24
+     - 0
      - 37
-     - neither
+     - vrf
    * - ``wr_valid``, ``wr``
      - ialu, fdiv, lsu_data
      - vrf, and seq through vrf

@@ -574,9 +574,29 @@ module mvu_vrf_collect
     end
   end
 
-  assign rd_done_o.valid = push_live && release_groups != '0;
-  assign rd_done_o.slot = vis_req.slot;
-  assign rd_done_o.release_groups = release_groups;
+  // Releases leave from registers, a cycle after the push, so the sequencer
+  // takes them straight into its scoreboard. The beat of the position leaves
+  // no earlier, so a unit never holds an operand whose release is still due.
+  logic                  release_valid_q;
+  logic [    SLOT_W-1:0] release_slot_q;
+  logic [NUM_GROUPS-1:0] release_groups_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_valid_q <= 1'b0;
+    end else begin
+      release_valid_q <= push_live && release_groups != '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    release_slot_q   <= vis_req.slot;
+    release_groups_q <= release_groups;
+  end
+
+  assign rd_done_o.valid = release_valid_q;
+  assign rd_done_o.slot = release_slot_q;
+  assign rd_done_o.release_groups = release_groups_q;
 
   // Read operands packed in the order a, b, c
   if (NumRead == 0) begin : g_no_data
