@@ -300,9 +300,14 @@ Each line is a known gap of this build and its reason.
   points that Verilator cannot count. With a partial `COV_LIST`,
   `dv/coverage.py` reports a listed miss as met when the point is not in the
   run at all.
-- Chaining from the ALU to a store at LMUL 8 takes 3 cycles inside the
-  block, at its target with no margin (2 before the register file's operand
-  read-ahead); the cause is not analysed.
+- Chaining from the ALU to a store at LMUL 8 measures 3 cycles inside the
+  block, at its target with no margin, but the wait is not in the chaining
+  loop. In `top/top chain_latency 1` the store's first data request reaches
+  `mvu_seq` 8 cycles after the store's dispatch and 3 cycles after the
+  `vadd`'s first write, and it is forwarded in the cycle it arrives. The
+  figure is the store's own start-up in the memory units, which the
+  register file's operand read-ahead made visible by moving the `vadd`'s
+  first write a cycle earlier (it was 2 before).
 - `top/top random_mem` (85 to 171 s per seed) and `perm_fred_nan 1` run long
   on a loaded machine, within the runner's 300-second limit.
 - `top/top mem_reset 1` passes, but its reset points follow the observed
