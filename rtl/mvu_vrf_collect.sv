@@ -574,9 +574,8 @@ module mvu_vrf_collect
     end
   end
 
-  // Releases leave from registers, a cycle after the push, so the sequencer
-  // takes them straight into its scoreboard. The beat of the position leaves
-  // no earlier, so a unit never holds an operand whose release is still due.
+  // Releases are registered and leave in the cycle after the push. The beat
+  // of that position cannot leave earlier, because its valid is registered too.
   logic                  release_valid_q;
   logic [    SLOT_W-1:0] release_slot_q;
   logic [NUM_GROUPS-1:0] release_groups_q;
