@@ -140,12 +140,11 @@ module mvu_lsu_addr
   logic px_rq_flushed;
 
   insn_idx_t head_idx;
-  logic insn_full, insn_empty;
+  logic insn_empty;
   logic [TbPtrW-1:0] tb_count;
   logic tb_has_room;
 
   assign head_idx = insn_head_q[InsnIdxW-1:0];
-  assign insn_full = (insn_tail_q - insn_head_q) == InsnPtrW'(InsnDepth);
   assign insn_empty = insn_tail_q == insn_head_q;
   assign tb_count = tb_tail_q - tb_head;
   assign tb_has_room = tb_count < TbPtrW'(TB_DEPTH);
@@ -159,8 +158,15 @@ module mvu_lsu_addr
   logic signed [3:0] new_emul;
   logic [XLEN-1:0] new_stride;
 
-  assign disp_ready_o = rst_ni && !insn_full && !flush_i.valid && !fault_now &&
-      !(prepass_valid_q && prepass_q.kind == PP_FAULT);
+  // The ready leaves from a register, so a micro-op can still be taken in
+  // the cycle a fault resolves or in a flush cycle. One taken with a fault is
+  // younger than the fault and is taken dead, and the kill of that fault
+  // flushes it. The ready drops in the next cycle, as the sequencer only
+  // stops dispatch once it has the fault.
+  logic disp_ready_q;
+  logic [InsnPtrW-1:0] insn_count_d;
+
+  assign disp_ready_o = rst_ni && disp_ready_q;
   assign accept = disp_valid_i && disp_ready_o;
 
   // Strided, indexed and segment accesses go element by element. Indexed data
@@ -432,6 +438,17 @@ module mvu_lsu_addr
       (insn_closed_q[head_idx] || insn_dead_q[head_idx]) &&
       (tb_head == tb_tail_q || tb_q[tb_head[TbIdxW-1:0]].insn != head_idx);
 
+  assign insn_count_d = insn_tail_q - insn_head_q + InsnPtrW'(accept) - InsnPtrW'(insn_free);
+
+  // Dispatch ready, one cycle ahead
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      disp_ready_q <= 1'b1;
+    end else begin
+      disp_ready_q <= insn_count_d != InsnPtrW'(InsnDepth) && !fault_now;
+    end
+  end
+
   // Instruction table state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -447,7 +464,7 @@ module mvu_lsu_addr
     end else begin
       if (accept) begin
         insn_valid_q[insn_tail_q[InsnIdxW-1:0]] <= 1'b1;
-        insn_dead_q[insn_tail_q[InsnIdxW-1:0]] <= 1'b0;
+        insn_dead_q[insn_tail_q[InsnIdxW-1:0]] <= fault_now || slot_flushed(flush_i, disp_i.slot);
         insn_ended_q[insn_tail_q[InsnIdxW-1:0]] <= 1'b0;
         insn_stopped_q[insn_tail_q[InsnIdxW-1:0]] <= 1'b0;
         insn_sent_q[insn_tail_q[InsnIdxW-1:0]] <= 1'b0;
@@ -555,12 +572,16 @@ module mvu_lsu_addr
   end
 
   // TLB responses
+  logic [TlbCountW-1:0] tlb_pend_d;
+
+  assign tlb_pend_d = tlb_pend_q + TlbCountW'(tlb_push) - TlbCountW'(tlb_rsp_valid_i);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tlb_pend_q <= '0;
       rsp_id_q   <= '0;
     end else begin
-      tlb_pend_q <= tlb_pend_q + TlbCountW'(tlb_push) - TlbCountW'(tlb_rsp_valid_i);
+      tlb_pend_q <= tlb_pend_d;
       if (tlb_rsp_valid_i) begin
         rsp_id_q <= rsp_id_q + 1'b1;
       end
@@ -612,7 +633,17 @@ module mvu_lsu_addr
 
   // A kill waits for every translation still owed, including those of a
   // pre-pass that has stopped at a fault
-  assign kill_busy_o = tlb_pend_q != '0;
+  logic kill_busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kill_busy_q <= 1'b0;
+    end else begin
+      kill_busy_q <= tlb_pend_d != '0;
+    end
+  end
+
+  assign kill_busy_o = kill_busy_q;
 
   assign idle_o = insn_empty && !txn_valid_o && tlb_pend_q == '0 && !px_rq_valid_q;
 
@@ -629,6 +660,7 @@ module mvu_lsu_addr
   `MVU_ASSERT(PxReqStable,
               px_rq_valid_o && !px_rq_ready_i && !px_rq_flushed |=> px_rq_valid_o && $stable
               (px_rq_o), clk_i, rst_ni)
+  `MVU_ASSERT(KillBusyTracksRequests, kill_busy_o == (tlb_pend_q != '0), clk_i, rst_ni)
   `MVU_ASSERT(TlbRspExpected, tlb_rsp_valid_i |-> rsp_fifo_valid && tlb_pend_q != '0, clk_i, rst_ni)
   `MVU_ASSERT(TlbRspInOrder, tlb_rsp_valid_i |-> tlb_rsp_i.id == rsp_id_q, clk_i, rst_ni)
   `MVU_ASSERT(TlbPendingTracked, rsp_count == tlb_pend_q, clk_i, rst_ni)

@@ -232,7 +232,13 @@ module mvu_lsu_addr_send
     end
   end
 
-  // Run to the data unit
+  // Run to the data unit. The data unit takes runs through a registered
+  // ready, so a run of a flushed slot is withdrawn here rather than left to
+  // be taken in the flush cycle.
+  logic txn_flushed;
+
+  assign txn_flushed = slot_flushed(flush_i, txn_q.slot);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       txn_valid_q <= 1'b0;
@@ -243,7 +249,7 @@ module mvu_lsu_addr_send
     end else if (head_out_any) begin
       txn_valid_q <= 1'b1;
       txn_q <= txn_new;
-    end else if (txn_ready_i) begin
+    end else if (txn_ready_i || txn_flushed) begin
       txn_valid_q <= 1'b0;
     end
   end
@@ -256,7 +262,8 @@ module mvu_lsu_addr_send
   assign txn_valid_o = txn_valid_q;
   assign txn_o = txn_q;
 
-  `MVU_ASSERT_STABLE(TxnStable, txn_valid_o, txn_ready_i, txn_o, clk_i, rst_ni)
+  `MVU_ASSERT(TxnStable, txn_valid_o && !txn_ready_i && !txn_flushed |=> txn_valid_o && $stable
+                         (txn_o), clk_i, rst_ni)
   `MVU_ASSERT(DeadNeverSends, txn_valid_o && !$past(txn_valid_o) |-> !$past
                               (slot_flushed(flush_i, txn_o.slot)), clk_i, rst_ni)
   `MVU_ASSERT(HeadNotPastResolve, data_send || data_drop |-> tb_head_q != tb_res_i || res_go_i,

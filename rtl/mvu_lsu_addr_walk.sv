@@ -16,10 +16,7 @@ module mvu_lsu_addr_walk
     localparam int unsigned TbIdxW   = $clog2(TB_DEPTH)
 ) (
     input logic   clk_i,
-    // The mask operand ready is gated with the reset
-    /* verilator lint_off SYNCASYNCNET */
     input logic   rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
     input flush_t flush_i,
 
     // Instruction table
@@ -113,11 +110,23 @@ module mvu_lsu_addr_walk
     return flush.valid && flush.slots[slot];
   endfunction
 
-  // Mask words queue here, so px_opnd_ready_o depends on the queue count
-  // alone and the step logic stays off the operand queue's timing path
-  logic word_push_ready, word_valid, word_pop;
-  logic [1:0] word_count;
+  // Mask words queue here, and the operand ready is the queue's room
+  // registered a cycle ahead, so it leaves the unit from a register
+  logic word_push_ready, word_valid, word_pop, word_push;
+  logic word_ready_q;
+  logic [1:0] word_count, word_count_d;
   word_t word_head;
+
+  assign word_push = px_opnd_valid_i && word_ready_q;
+  assign word_count_d = word_count + 2'(word_push) - 2'(word_valid && word_pop);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      word_ready_q <= 1'b0;
+    end else begin
+      word_ready_q <= word_count_d != 2'(WordDepth);
+    end
+  end
 
   mvu_fifo #(
       .DEPTH (WordDepth),
@@ -126,7 +135,7 @@ module mvu_lsu_addr_walk
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .flush_i(1'b0),
-      .push_valid_i(px_opnd_valid_i),
+      .push_valid_i(word_push),
       .push_ready_o(word_push_ready),
       .push_data_i({
         px_opnd_i.ctx[CTX_W-1-:LSU_TAG_W], px_opnd_i.ctx[WordW-1:0], px_opnd_i.mask, px_opnd_i.a
@@ -137,7 +146,7 @@ module mvu_lsu_addr_walk
       .count_o(word_count)
   );
 
-  assign px_opnd_ready_o = rst_ni && word_push_ready;
+  assign px_opnd_ready_o = word_ready_q;
 
   // Step stage state
   insn_ptr_t step_ptr_q;
@@ -584,6 +593,7 @@ module mvu_lsu_addr_walk
       StepEndsAtPage,
       emit && !step_elem && !step_insn_dead && !step_empty && offset_sum[OffsetW] |-> SpanW'(step_end) == page_end,
       clk_i, rst_ni)
+  `MVU_ASSERT(WordReadyIsRoom, word_ready_q |-> word_push_ready, clk_i, rst_ni)
   `MVU_ASSERT(WordQueueBound, word_count <= 2'(WordDepth), clk_i, rst_ni)
   `MVU_ASSERT(WalkBehindStep, insn_ptr_t'(step_ptr_q - walk_ptr_q) <= insn_ptr_t'(1), clk_i, rst_ni)
 
