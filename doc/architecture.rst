@@ -133,11 +133,21 @@ A move is counted in the first cycle it can no longer be taken back, not at
 the handshake, because a raised valid cannot be withdrawn. For both loads and
 stores that is the grant of the first burst, one cycle before ARVALID or
 AWVALID shows at the port, because the AR and AW channels leave
-``mvu_lsu_data`` from registers that the grant sets. ``mvu_lsu_data`` raises
-``moved_valid`` in that cycle, and ``mvu_seq`` sets the pointer's committed
-bit at that clock edge. With a one-cycle delay, a kill in the next cycle
-would still see the pointer uncommitted and flush a store that has already
-written memory.
+``mvu_lsu_data`` from registers that the grant sets. ``mvu_seq`` must set the
+pointer's committed bit at the clock edge that ends the grant cycle. If it
+learned of the move a cycle later, a kill in the next cycle would still see
+the pointer uncommitted and flush a store that has already written memory.
+
+``moved_valid`` leaves ``mvu_lsu_data`` from a register, so we send the report
+a cycle ahead. When the load side or the store side first asks to move a
+slot, ``mvu_lsu_data`` registers the report and holds the request. The
+request is granted in a later cycle, once ``moved_valid`` is high or has
+been. In the usual case the report is in ``moved_valid`` in exactly the cycle
+of the grant, as before, and the first burst of every load and store leaves
+one cycle later than it would with an unregistered report. A request that
+loses its AR or AW slot in between keeps its report and is granted when it
+asks again, so a slot may count as moved a few cycles before its first
+burst, which only keeps it from being flushed.
 
 A read changes no memory, so a load could wait longer before it counts as
 moved, but counting it at its first read is what gives forward progress.
@@ -164,18 +174,21 @@ round trips. A ``vloxei8.v`` of 512 elements on a 200-cycle memory keeps
 top-level test ``mem_irq_progress``, killed just after the load committed).
 Unordered accesses keep up to 32 reads in flight and are far quicker.
 
-The kill meets the moves one cycle late, in the flush cycle. ``kill_i`` goes
-only into a register at the ports of ``mvu_issue`` and ``mvu_seq``, and the
-flush is computed in the following cycle from state that already holds every
-move raised in the ``kill_i`` cycle. ``mvu_lsu_data`` takes ``flush_o.valid``
-as its kill input and raises no first move in the flush cycle, so the flush
-never meets a slot whose first move is raised. Take a store whose first burst
-would be granted in cycle t, with AWVALID at the port from cycle t + 1. A
-``kill_i`` in cycle t - 1 flushes in cycle t and holds the grant back, and
-the store is flushed without writing. A ``kill_i`` in cycle t flushes in
-cycle t + 1, finds the pointer committed and keeps the store, which raises
-AWVALID in that cycle and responds before ``kill_done_o``. A load behaves the
-same way with its first ARVALID.
+The kill meets the moves one cycle late, in the flush cycle. ``mvu_issue``
+and ``mvu_seq`` register ``kill_i``, and the flush is computed in the
+following cycle from state that already holds every move reported in the
+``kill_i`` cycle. ``mvu_lsu_data`` also takes ``kill_i``, and it sends no move
+report in the ``kill_i`` cycle or in the flush cycle and grants no first
+burst in the flush cycle. A report sent in the ``kill_i`` cycle would reach
+``mvu_seq`` in the flush cycle, too late to keep its slot, so the flush would
+remove a slot that is about to move. Take a store whose first burst would be
+granted in cycle t, with its report sent in cycle t - 1 and AWVALID at the
+port from cycle t + 1. A ``kill_i`` in cycle t - 1 holds the report back and
+flushes in cycle t, and the store is flushed without writing. A ``kill_i`` in
+cycle t finds the report in ``moved_valid``, so the flush in cycle t + 1 finds
+the pointer committed and keeps the store. The grant in cycle t goes ahead,
+and the store raises AWVALID in cycle t + 1 and responds before
+``kill_done_o``. A load behaves the same way with its first ARVALID.
 
 Channels
 ========
@@ -454,14 +467,16 @@ Memory
      - lsu_data
      - seq
      - slot index, no ready
-     - first irreversible move of a slot
+     - first irreversible move of a slot, reported in the cycle its first
+       burst is granted
    * - ``txn_valid/ready``, ``txn``
      - lsu_addr
      - lsu_data
      - ``mem_txn_t``
      - one contiguous physical byte run, mapped onto consecutive bytes of
        its register group, or onto the field registers for a unit-stride
-       segment access
+       segment access. A run still presented in the flush cycle of its slot
+       is withdrawn after it, taken or not.
    * - ``lsu_kill_busy``
      - lsu_addr
      - issue
@@ -1186,10 +1201,11 @@ entries this gives:
 * the kill after a trap response flushes every younger decoded entry.
 
 ``mvu_issue`` and ``mvu_seq`` each register ``kill_i``, and both act on the
-kill in the cycle after it, the flush cycle. Nothing else sees ``kill_i``, so
-the port has a whole cycle to reach its two flops. In the ``kill_i`` cycle
-itself decode, dispatch, moves and responses go on as usual, and the flush
-judges what they did. The protocol models take their kill to be this flush
+kill in the cycle after it, the flush cycle. ``mvu_lsu_data`` uses ``kill_i``
+only to hold back move reports, through a few gates into its report
+registers, so the port still has most of a cycle. In the ``kill_i`` cycle
+itself decode, dispatch, first bursts already reported and responses go on
+as usual, and the flush judges what they did. The protocol models take their kill to be this flush
 cycle. Registering the port only delays an input that the core may raise in
 any cycle, and holding every first move in the flush cycle is stricter than
 their rule D5, so the models still hold.

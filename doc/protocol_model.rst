@@ -86,6 +86,10 @@ interface specification and nothing more:
   flush cycle, from registered state,
 * no load or store is granted its first burst in the flush cycle, whatever
   the flush holds,
+* mvu_lsu_data reports a first move from a register, so ``moved_valid``
+  reaches mvu_seq a cycle after the report is decided. The first burst waits
+  for the cycle after its report, and no report is decided in the ``kill_i``
+  cycle or the flush cycle,
 * a load issues a read for a cleared page when it is committed or is the
   pointer, and only when no older store still has writes without a response,
   and the first read is the load's move,
@@ -98,19 +102,21 @@ interface specification and nothing more:
 
 On top of the checks of the message model it asserts that a load writes the
 value of the youngest older store to that element, that memory ends with the
-value of the last store in program order, and that a flushed instruction has
-moved nothing.
+value of the last store in program order, that a flushed instruction has
+moved nothing, and that no move report reaches mvu_seq for a slot that is
+gone or that the flush of the same cycle removes.
 
 Results
 -------
 
 Both models pass with every decision on, with the registered kill, the
-faulted slot released from the pointer at its flush and no first move in the
-flush cycle, and every variant of ``make -C model counterexamples`` fails with
-the counterexample of its decision. The table gives the run of ``make model``
-with rumur 2025.02.02, two threads and the C compiled with ``-O2 -mcx16``, on a
-shared and heavily loaded machine. The whole target, with the six variants,
-took 91 s. Times on that machine vary by up to a factor of six between runs.
+faulted slot released from the pointer at its flush, move reports sent a
+cycle ahead from a register and no first move in the flush cycle, and every
+variant of ``make -C model counterexamples`` fails with the counterexample of
+its decision. The table gives the run of ``make model`` with rumur
+2025.02.02, two threads and the C compiled with ``-O2 -mcx16``, on a shared
+and heavily loaded machine. Times on that machine vary by up to a factor of
+six between runs.
 
 .. list-table::
    :header-rows: 1
@@ -127,9 +133,9 @@ took 91 s. Times on that machine vary by up to a factor of six between runs.
      - 3 s
    * - memory_path
      - 3 instructions, 2 elements, 2 TLB requests, 2 write bursts
-     - 57,303
-     - 400,550
-     - 16 s
+     - 65,959
+     - 460,566
+     - 26 s
 
 The message model with four instructions was also run by hand (the same
 model with ``PROGRAM_LENGTH`` set to 4). It passed with 1,668,034 states and
@@ -199,18 +205,22 @@ specification.
        after kill done and would take it for the next instruction's
        translation.
    * - D4
-     - ``moved_valid`` is raised in the cycle of the first irreversible move,
-       and mvu_seq sets the pointer's committed bit at that clock edge.
-     - With a one-cycle delay, a kill in the cycle after the first write
-       burst sees the pointer uncommitted and flushes a store that has
-       written memory.
+     - mvu_seq sets the pointer's committed bit at the latest at the clock
+       edge that ends the cycle of the first irreversible move. Since
+       ``moved_valid`` leaves a register, mvu_lsu_data decides the report a
+       cycle ahead and grants the first burst only once the report is out.
+       It decides no report in the ``kill_i`` cycle.
+     - With a plain register on ``moved_valid``, a kill in the cycle after
+       the first write burst sees the pointer uncommitted and flushes a
+       store that has written memory. A report decided in the ``kill_i``
+       cycle reaches mvu_seq in the flush cycle, which removes its slot.
    * - D5
      - The move is the cycle the valid of the first read burst (AR) of a
        load or of the first write burst (AW) of a store is raised, not its
        handshake. mvu_lsu_data raises neither in the flush cycle, for any
-       slot. In the RTL the move is the grant of that burst, one cycle
-       before its valid shows at the port, because the AR and AW channels
-       leave registers.
+       slot, and decides no move report there. In the RTL the move is the
+       grant of that burst, one cycle before its valid shows at the port,
+       because the AR and AW channels leave registers.
      - A valid cannot be dropped before its handshake, so the action is
        irreversible from the cycle it is raised. A first move in the flush
        cycle lets a store that the same flush removes write memory. A load
@@ -272,21 +282,28 @@ element 0 and page 1 the rest.
        after kill done by ``vle64.v v16,(a2)`` on mapped pages. Expect
        ``kill_done_o`` after the page 1 answer and v16 loaded from a2.
    * - D4
-     - ``vle64.v v8,(a0)`` with page 1 slow. The first read for page 0 is
-       granted in the ``kill_i`` cycle, the move reaches mvu_seq a cycle
-       late, and the flush in the next cycle removes a load that has a read
-       out. Before loads moved at their first read the same trace came with
+     - ``vle64.v v8,(a0)`` with page 1 slow. With a registered report that
+       the read does not wait for, the first read for page 0 is granted in
+       the ``kill_i`` cycle, the move reaches mvu_seq a cycle late, and the
+       flush in the next cycle removes a load that has a read out. Before
+       loads moved at their first read the same trace came with
        ``vse64.v v8,(a0)``, whose flush removes a store that has written
-       memory.
+       memory. With the read waiting for its report but the report sent in
+       the ``kill_i`` cycle, the report reaches mvu_seq in the flush cycle
+       that removes the load.
      - Both sequences with ``kill_i`` in every cycle from three before the
        first ARVALID or AWVALID to three after it. Expect the access to
        respond (retire, or trap when page 1 faults) before kill done when
        ``kill_i`` comes at most one cycle before that valid, with v8 loaded,
-       or memory holding v8, below the fault. Expect it flushed otherwise.
+       or memory holding v8, below the fault. Expect it flushed otherwise,
+       and no move report for a slot of the flush (an assertion of
+       mvu_seq).
    * - D5
      - ``vse64.v v8,(a0)`` whose page 0 TLB answer comes in the ``kill_i``
        cycle. In the flush cycle the store is the uncommitted pointer and is
-       flushed, and its first burst is granted in that same cycle.
+       flushed, and its first move is reported in that same cycle, so the
+       report reaches mvu_seq after the slot is gone. Before move reports
+       were registered the first burst itself was granted in that cycle.
      - ``kill_i`` in every cycle from the page 0 TLB answer to the first
        AWVALID. With ``kill_i`` in cycle t, expect no AW at all and no
        response when the first AWVALID would have come in t + 2 or later,

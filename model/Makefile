@@ -10,8 +10,9 @@ MODELS := commit_kill memory_path
 
 # Each variant turns one decision off and must fail
 VARIANTS := commit_kill:RETIRE_NEEDS_COMMIT commit_kill:KEEP_FAULTED_SLOT \
-            commit_kill:KILL_WAITS_FOR_STOPPED memory_path:MOVED_SAME_CYCLE \
-            memory_path:FIRST_MOVE_HELD_IN_FLUSH memory_path:STORE_WAITS_FOR_UNSENT_LOADS
+            commit_kill:KILL_WAITS_FOR_STOPPED memory_path:MOVE_REPORTED_AHEAD \
+            memory_path:REPORT_HELD_AT_KILL memory_path:FIRST_MOVE_HELD_IN_FLUSH \
+            memory_path:STORE_WAITS_FOR_UNSENT_LOADS
 
 .PHONY: all counterexamples clean
 .SECONDARY:

@@ -8,7 +8,8 @@ const
   INTERRUPTS: 1;
 
   -- Decisions, each set false in a variant that must fail
-  MOVED_SAME_CYCLE: true;
+  MOVE_REPORTED_AHEAD: true;
+  REPORT_HELD_AT_KILL: true;
   FIRST_MOVE_HELD_IN_FLUSH: true;
   STORE_WAITS_FOR_UNSENT_LOADS: true;
 
@@ -42,6 +43,7 @@ type
     cleared: element_count_t;
     element: array[element_t] of phase_t;
     data: array[element_t] of value_t;
+    reported: boolean;
     moved_late: boolean;
     moved_q: boolean;
     complete: boolean;
@@ -267,6 +269,7 @@ begin
   for i: index_t do
     q.insn[i].live := true;
     q.insn[i].answer := NO_ANSWER;
+    q.insn[i].reported := false;
     q.insn[i].moved_late := false;
     q.insn[i].moved_q := false;
     q.insn[i].complete := false;
@@ -291,13 +294,29 @@ begin
   q.interrupts := 0;
 end;
 
-procedure note_move(var n: state_t; i: index_t);
+-- lsu_data reports a first move from a register, so mvu_seq counts it a
+-- cycle late. The move itself waits for the cycle after its report.
+function first_move_ready(var q: state_t; i: index_t): boolean;
 begin
-  if MOVED_SAME_CYCLE then
-    n.insn[i].moved_q := true;
-  else
+  return moved_any(q, i) | q.insn[i].reported | !MOVE_REPORTED_AHEAD;
+end;
+
+function report_allowed(var q: state_t; kill: boolean): boolean;
+begin
+  return (!REPORT_HELD_AT_KILL | !kill) & (!FIRST_MOVE_HELD_IN_FLUSH | !q.kill_q);
+end;
+
+procedure note_move(var n: state_t; var q: state_t; i: index_t);
+begin
+  if !moved_any(q, i) & !q.insn[i].reported then
     n.insn[i].moved_late := true;
   end;
+end;
+
+procedure report_move(var n: state_t; i: index_t);
+begin
+  n.insn[i].reported := true;
+  n.insn[i].moved_late := true;
 end;
 
 -- One clock cycle. Inputs: kill_i, resp_ready_i, a TLB response, one R burst
@@ -330,14 +349,6 @@ ruleset kill: boolean; ready: boolean; tlb_answer: tlb_answer_t;
     n := s;
     p := pointer(q);
 
-    -- seq: late moved reports land one cycle on
-    for j: index_t do
-      if q.insn[j].moved_late then
-        n.insn[j].moved_late := false;
-        n.insn[j].moved_q := true;
-      end;
-    end;
-
     -- Flush in the cycle after kill_i, from registered state
     for j: index_t do
       flush[j] := false;
@@ -349,6 +360,15 @@ ruleset kill: boolean; ready: boolean; tlb_answer: tlb_answer_t;
         assert !moved_any(q, j) "kill flushed an instruction that moved data";
         n.insn[j].live := false;
         n.insn[j].answer := FLUSHED;
+      end;
+    end;
+    -- seq: moved reports land one cycle on, never for a slot the flush of
+    -- their cycle removes or for a gone slot
+    for j: index_t do
+      if q.insn[j].moved_late then
+        assert q.insn[j].live & !flush[j] "moved report of a flushed instruction";
+        n.insn[j].moved_late := false;
+        n.insn[j].moved_q := true;
       end;
     end;
     for k: tlb_index_t do
@@ -465,8 +485,12 @@ ruleset kill: boolean; ready: boolean; tlb_answer: tlb_answer_t;
            & may_move(q, j, f) & !flush[j] & read_allowed(q, j)
            & (!FIRST_MOVE_HELD_IN_FLUSH | !q.kill_q | moved_any(q, j)) then
           done := true;
-          n.insn[j].element[f] := E_SENT;
-          note_move(n, j);
+          if first_move_ready(q, j) then
+            n.insn[j].element[f] := E_SENT;
+            note_move(n, q, j);
+          elsif report_allowed(q, kill) then
+            report_move(n, j);
+          end;
         end;
       end;
     end;
@@ -497,13 +521,17 @@ ruleset kill: boolean; ready: boolean; tlb_answer: tlb_answer_t;
           done := true;
           if may_move(q, j, f) & (!FIRST_MOVE_HELD_IN_FLUSH | !q.kill_q | moved_any(q, j))
              & write_allowed(q, j) & q.write_count < WRITE_DEPTH then
-            assert older_clear(q, j) | (pointer(q) = j & f < q.insn[j].cleared)
-              "store wrote below an uncleared pre-pass";
-            n.insn[j].element[f] := E_SENT;
-            n.writes[n.write_count].index := j;
-            n.writes[n.write_count].element := f;
-            n.write_count := n.write_count + 1;
-            note_move(n, j);
+            if first_move_ready(q, j) then
+              assert older_clear(q, j) | (pointer(q) = j & f < q.insn[j].cleared)
+                "store wrote below an uncleared pre-pass";
+              n.insn[j].element[f] := E_SENT;
+              n.writes[n.write_count].index := j;
+              n.writes[n.write_count].element := f;
+              n.write_count := n.write_count + 1;
+              note_move(n, q, j);
+            elsif report_allowed(q, kill) then
+              report_move(n, j);
+            end;
           end;
         end;
       end;

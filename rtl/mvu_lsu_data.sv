@@ -1,8 +1,8 @@
 // Data unit of the load-store path, the block's AXI4 master. Physical runs
 // from mvu_lsu_addr go to the load side or the store side, which keep up to
 // four instructions each in flight and order themselves against each other by
-// physical byte range. Here we also pick one first move and one completion per
-// cycle and keep the bus error interrupt.
+// physical byte range. Here we also report first moves a cycle ahead of their
+// grant, pick one completion per cycle and keep the bus error interrupt.
 `include "mvu_assert.svh"
 
 module mvu_lsu_data
@@ -24,10 +24,11 @@ module mvu_lsu_data
     parameter int unsigned MAX_WRITE_BEATS = 16
 ) (
     input logic   clk_i,
-    // Ready outputs are gated with the reset, so nothing is taken while in reset
+    // The load and store sides gate their readies with the reset
     /* verilator lint_off SYNCASYNCNET */
     input logic   rst_ni,
     /* verilator lint_on SYNCASYNCNET */
+    // The core's kill, a cycle ahead of the flush
     input logic   kill_i,
     input flush_t flush_i,
 
@@ -91,14 +92,73 @@ module mvu_lsu_data
   localparam int unsigned WriteSpans = 2;
 
   // Intake; a run of a slot flushed in this cycle is taken and dropped
-  logic txn_drop;
+  logic run_valid, run_ready, run_drop, run_held;
+  mem_txn_t run;
   logic load_run_valid, load_run_ready;
   logic store_run_valid, store_run_ready;
 
-  assign txn_drop = flush_i.valid && flush_i.slots[txn_i.slot];
-  assign load_run_valid = txn_valid_i && !txn_drop && !txn_i.store;
-  assign store_run_valid = txn_valid_i && !txn_drop && txn_i.store;
-  assign txn_ready_o = rst_ni && (txn_drop || (txn_i.store ? store_run_ready : load_run_ready));
+  mvu_lsu_data_skid #(
+      .data_t(mem_txn_t)
+  ) u_run_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (txn_valid_i),
+      .in_ready_o (txn_ready_o),
+      .in_data_i  (txn_i),
+      .out_valid_o(run_valid),
+      .out_ready_i(run_ready),
+      .out_data_o (run),
+      .drop_i     (run_drop),
+      .full_o     (run_held)
+  );
+
+  assign run_drop = run_valid && flush_i.valid && flush_i.slots[run.slot];
+  assign load_run_valid = run_valid && !run_drop && !run.store;
+  assign store_run_valid = run_valid && !run_drop && run.store;
+  assign run_ready = run.store ? store_run_ready : load_run_ready;
+
+  // Operands of the load write permissions and the store data
+  logic lw_valid, lw_ready, lw_drop;
+  opnd_t lw_opnd;
+  logic sd_valid, sd_ready, sd_drop;
+  opnd_t sd_opnd;
+
+  // Only the fields of an operand that the two sides read are kept
+  /* verilator lint_off PINCONNECTEMPTY */
+  mvu_lsu_data_skid #(
+      .data_t(opnd_t)
+  ) u_lw_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (lw_opnd_valid_i),
+      .in_ready_o (lw_opnd_ready_o),
+      .in_data_i  (lw_opnd_i),
+      .out_valid_o(lw_valid),
+      .out_ready_i(lw_ready),
+      .out_data_o (lw_opnd),
+      .drop_i     (lw_drop),
+      .full_o     ()
+  );
+
+  mvu_lsu_data_skid #(
+      .data_t(opnd_t)
+  ) u_sd_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (sd_opnd_valid_i),
+      .in_ready_o (sd_opnd_ready_o),
+      .in_data_i  (sd_opnd_i),
+      .out_valid_o(sd_valid),
+      .out_ready_i(sd_ready),
+      .out_data_o (sd_opnd),
+      .drop_i     (sd_drop),
+      .full_o     ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // The register file drops the operands of flushed slots, and so do we
+  assign lw_drop = lw_valid && flush_i.valid && flush_i.slots[lw_opnd.slot];
+  assign sd_drop = sd_valid && flush_i.valid && flush_i.slots[sd_opnd.slot];
 
   // Cross ordering views
   logic [LSU_INSNS-1:0] load_valid, load_busy, store_valid, store_busy;
@@ -125,11 +185,11 @@ module mvu_lsu_data
   ) u_load (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .kill_i         (kill_i),
+      .kill_i         (flush_i.valid),
       .flush_i        (flush_i),
       .run_valid_i    (load_run_valid),
       .run_ready_o    (load_run_ready),
-      .run_i          (txn_i),
+      .run_i          (run),
       .st_valid_i     (store_valid),
       .st_busy_i      (store_busy),
       .st_low_i       (store_low),
@@ -150,9 +210,9 @@ module mvu_lsu_data
       .lw_rq_valid_o  (lw_rq_valid_o),
       .lw_rq_ready_i  (lw_rq_ready_i),
       .lw_rq_o        (lw_rq_o),
-      .lw_opnd_valid_i(lw_opnd_valid_i),
-      .lw_opnd_ready_o(lw_opnd_ready_o),
-      .lw_opnd_i      (lw_opnd_i),
+      .lw_opnd_valid_i(lw_valid && !lw_drop),
+      .lw_opnd_ready_o(lw_ready),
+      .lw_opnd_i      (lw_opnd),
       .wr_valid_o     (wr_valid_o),
       .wr_ready_i     (wr_ready_i),
       .wr_o           (wr_o),
@@ -175,11 +235,11 @@ module mvu_lsu_data
   ) u_store (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .kill_i         (kill_i),
+      .kill_i         (flush_i.valid),
       .flush_i        (flush_i),
       .run_valid_i    (store_run_valid),
       .run_ready_o    (store_run_ready),
-      .run_i          (txn_i),
+      .run_i          (run),
       .ld_valid_i     (load_valid),
       .ld_busy_i      (load_busy),
       .ld_low_i       (load_low),
@@ -200,9 +260,9 @@ module mvu_lsu_data
       .sd_rq_valid_o  (sd_rq_valid_o),
       .sd_rq_ready_i  (sd_rq_ready_i),
       .sd_rq_o        (sd_rq_o),
-      .sd_opnd_valid_i(sd_opnd_valid_i),
-      .sd_opnd_ready_o(sd_opnd_ready_o),
-      .sd_opnd_i      (sd_opnd_i),
+      .sd_opnd_valid_i(sd_valid && !sd_drop),
+      .sd_opnd_ready_o(sd_ready),
+      .sd_opnd_i      (sd_opnd),
       .axi_aw_valid_o (axi_aw_valid_o),
       .axi_aw_ready_i (axi_aw_ready_i),
       .axi_aw_o       (axi_aw_o),
@@ -217,12 +277,55 @@ module mvu_lsu_data
       .idle_o         (store_idle)
   );
 
-  // First moves. Nothing moves for the first time in a kill cycle, because
-  // the flush of that cycle is computed without it.
-  assign load_move_grant = load_move_req && !kill_i;
-  assign store_move_grant = store_move_req && !load_move_req && !kill_i;
-  assign moved_valid_o = load_move_grant || store_move_grant;
-  assign moved_slot_o = load_move_grant ? load_move_slot : store_move_slot;
+  // First moves. Each side reports its first move from a register, a cycle
+  // ahead of the grant, so the sequencer counts the slot as moved in the
+  // cycle the burst is granted, one cycle before its valid shows at the port.
+  // No report goes out in the kill_i cycle, because the flush after it counts
+  // only the reports up to that cycle, and none in the flush cycle.
+  logic report_hold, report_load, report_store;
+  logic load_told_q, store_told_q;
+  logic [SLOT_W-1:0] load_told_slot_q, store_told_slot_q;
+  logic moved_valid_q;
+  logic [SLOT_W-1:0] moved_slot_q;
+
+  assign report_hold = kill_i || flush_i.valid;
+  assign report_load = load_move_req && !load_told_q && !report_hold;
+  assign report_store = store_move_req && !store_told_q && !report_load && !report_hold;
+
+  // The flush cycle holds first moves too, though a reported slot is never flushed
+  assign load_move_grant = load_move_req && load_told_q && load_told_slot_q == load_move_slot &&
+      !flush_i.valid;
+  assign store_move_grant = store_move_req && store_told_q &&
+      store_told_slot_q == store_move_slot && !flush_i.valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_told_q <= 1'b0;
+      load_told_slot_q <= '0;
+      store_told_q <= 1'b0;
+      store_told_slot_q <= '0;
+      moved_valid_q <= 1'b0;
+      moved_slot_q <= '0;
+    end else begin
+      if (report_load) begin
+        load_told_q <= 1'b1;
+        load_told_slot_q <= load_move_slot;
+      end else if (load_move_grant) begin
+        load_told_q <= 1'b0;
+      end
+      if (report_store) begin
+        store_told_q <= 1'b1;
+        store_told_slot_q <= store_move_slot;
+      end else if (store_move_grant) begin
+        store_told_q <= 1'b0;
+      end
+      moved_valid_q <= report_load || report_store;
+      moved_slot_q  <= report_load ? load_move_slot : store_move_slot;
+    end
+  end
+
+  assign moved_valid_o = moved_valid_q;
+  assign moved_slot_o  = moved_slot_q;
 
   // Completions, loads first
   logic cpl_valid_q;
@@ -279,10 +382,25 @@ module mvu_lsu_data
 
   assign bus_err_irq_o = irq_q;
   assign bus_err_addr_o = load_addr_next_q ? load_err_addr : irq_addr_q;
-  assign idle_o = load_idle && store_idle && !cpl_valid_q;
+  assign idle_o = load_idle && store_idle && !cpl_valid_q && !run_held && !moved_valid_q;
 
-  `MVU_ASSERT_STABLE(TxnStable, txn_valid_i, txn_ready_o, txn_i, clk_i, rst_ni)
-  `MVU_ASSERT(OneMovePerCycle, !(load_move_grant && store_move_grant), clk_i, rst_ni)
+  // A run of a flushed slot may be withdrawn
+  `MVU_ASSERT(
+      TxnStable,
+      txn_valid_i && !txn_ready_o && !(flush_i.valid && flush_i.slots[txn_i.slot]) |=> txn_valid_i && $stable
+      (txn_i), clk_i, rst_ni)
+  `MVU_ASSERT(NoReportAtFlush, moved_valid_o |-> !flush_i.valid, clk_i, rst_ni)
+  `MVU_ASSERT(ToldMoveWaits, load_told_q && !load_move_grant |=> load_told_q, clk_i, rst_ni)
+  `MVU_ASSERT(ToldStoreMoveWaits, store_told_q && !store_move_grant |=> store_told_q, clk_i, rst_ni)
+  `MVU_ASSERT(ToldNeverFlushed, !(load_told_q && flush_i.valid && flush_i.slots[load_told_slot_q]),
+              clk_i, rst_ni)
+  `MVU_ASSERT(ToldStoreNeverFlushed,
+              !(store_told_q && flush_i.valid && flush_i.slots[store_told_slot_q]), clk_i, rst_ni)
+  `MVU_ASSERT(ToldSlotAsked, load_told_q && load_move_req |-> load_told_slot_q == load_move_slot,
+              clk_i, rst_ni)
+  `MVU_ASSERT(ToldStoreSlotAsked,
+              store_told_q && store_move_req |-> store_told_slot_q == store_move_slot, clk_i,
+              rst_ni)
   `MVU_ASSERT(KnownOutputs, !$isunknown({moved_valid_o, cpl_valid_o, axi_ar_valid_o,
                                          axi_aw_valid_o, axi_w_valid_o, wr_valid_o}), clk_i, rst_ni)
 

@@ -65,5 +65,6 @@ rtl/mvu_lsu_load_merge.sv
 rtl/mvu_lsu_load.sv
 rtl/mvu_lsu_store_beat.sv
 rtl/mvu_lsu_store.sv
+rtl/mvu_lsu_data_skid.sv
 rtl/mvu_lsu_data.sv
 rtl/mvu_top.sv

@@ -318,12 +318,12 @@ module mvu_top
     .txn_o          (txn)
   );
 
-  // The data unit takes the registered kill of mvu_seq, so it holds back
-  // first moves in the flush cycle, the cycle after kill_i
+  // The data unit reports first moves from a register, so it holds them back
+  // in the kill_i cycle as well as in the flush cycle after it
   mvu_lsu_data u_lsu_data (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
-    .kill_i         (flush.valid),
+    .kill_i         (kill_i),
     .flush_i        (flush),
     .txn_valid_i    (txn_valid),
     .txn_ready_o    (txn_ready),

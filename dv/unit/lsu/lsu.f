@@ -11,6 +11,7 @@ rtl/mvu_lsu_load_merge.sv
 rtl/mvu_lsu_load.sv
 rtl/mvu_lsu_store_beat.sv
 rtl/mvu_lsu_store.sv
+rtl/mvu_lsu_data_skid.sv
 rtl/mvu_lsu_data.sv
 +incdir+dv/formal
 dv/formal/mvu_fifo_check.sv

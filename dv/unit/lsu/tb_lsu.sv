@@ -109,6 +109,7 @@ module tb_lsu
   disp_t  disp;
   flush_t flush;
   logic   kill;
+  logic   core_kill;
   logic kill_busy, addr_idle, data_idle;
   logic tlb_req_valid, tlb_req_ready;
   tlb_req_t tlb_req;
@@ -177,7 +178,7 @@ module tb_lsu
   ) u_data (
       .clk_i          (clk),
       .rst_ni         (rst_n),
-      .kill_i         (kill),
+      .kill_i         (core_kill),
       .flush_i        (flush),
       .txn_valid_i    (txn_valid),
       .txn_ready_o    (txn_ready),
@@ -575,6 +576,7 @@ module tb_lsu
   longint age_counter = 0;
   bit trap_hold = 0;
   bit killing = 0;
+  bit kill_pending = 0;
   int kill_timer = -1;
   int presented = -1;
   int unsigned kills_done = 0;
@@ -754,6 +756,7 @@ module tb_lsu
     r_current = -1;
     trap_hold = 0;
     killing = 0;
+    kill_pending = 0;
     kill_timer = -1;
     presented = -1;
     exp_irq = 0;
@@ -779,6 +782,7 @@ module tb_lsu
         first_after_reset = 1;
       end
       kill <= 1'b0;
+      core_kill <= 1'b0;
       flush <= '0;
       tlb_req_ready <= 1'b0;
       tlb_rsp_valid <= 1'b0;
@@ -946,15 +950,22 @@ module tb_lsu
       end
     end
 
-    // Kill, and kill done once committed work is over
+    // Kill, and kill done once committed work is over. The core's kill comes
+    // a cycle ahead of the flush, which is decided from the moves reported
+    // up to the end of the kill cycle, as in mvu_seq.
     kill  <= 1'b0;
+    core_kill <= 1'b0;
     flush <= '0;
     kill_raised = 0;
-    if (kill_timer == 0 && !killing) begin
+    if (kill_pending) begin
+      kill_pending = 0;
       kill_raised = 1;
       kill <= 1'b1;
       flush.valid <= 1'b1;
       flush.slots <= flush_slots();
+    end else if (kill_timer == 0 && !killing) begin
+      core_kill <= 1'b1;
+      kill_pending = 1;
       killing = 1;
       kills_done++;
       if (presented >= 0) presented = -1;
@@ -962,7 +973,7 @@ module tb_lsu
     end else if (kill_timer > 0) begin
       kill_timer--;
     end
-    if (killing && !kill && !kill_busy && !any_slot_valid()) begin
+    if (killing && !kill_pending && !kill && !kill_busy && !any_slot_valid()) begin
       killing   = 0;
       trap_hold = 0;
     end
