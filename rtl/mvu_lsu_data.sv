@@ -47,7 +47,10 @@ module mvu_lsu_data
     output op_req_t lw_rq_o,
     input  logic    lw_opnd_valid_i,
     output logic    lw_opnd_ready_o,
+    // Operand fields that neither side reads are not kept
+    /* verilator lint_off UNUSEDSIGNAL */
     input  opnd_t   lw_opnd_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Store data reads
     output logic    sd_rq_valid_o,
@@ -55,7 +58,9 @@ module mvu_lsu_data
     output op_req_t sd_rq_o,
     input  logic    sd_opnd_valid_i,
     output logic    sd_opnd_ready_o,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  opnd_t   sd_opnd_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Register file write and completion
     output logic    wr_valid_o,
@@ -117,48 +122,79 @@ module mvu_lsu_data
   assign store_run_valid = run_valid && !run_drop && run.store;
   assign run_ready = run.store ? store_run_ready : load_run_ready;
 
-  // Operands of the load write permissions and the store data
+  // Operands of the load write permissions and the store data. The skids
+  // keep only the fields that the two sides read, because a unit is
+  // synthesized with its hierarchy kept and unused skid bits would stay.
+  typedef struct packed {
+    logic [SLOT_W-1:0]      slot;
+    logic [CTX_W-1:0]       ctx;
+    logic [MASK_STEP_W-1:0] mask;
+  } perm_opnd_t;
+
+  typedef struct packed {
+    logic [SLOT_W-1:0]      slot;
+    logic [CTX_W-1:0]       ctx;
+    logic [GROUP_W-1:0]     a;
+    logic [MASK_STEP_W-1:0] mask;
+  } data_opnd_t;
+
   logic lw_valid, lw_ready, lw_drop;
+  perm_opnd_t lw_in, lw_held;
   opnd_t lw_opnd;
   logic sd_valid, sd_ready, sd_drop;
+  data_opnd_t sd_in, sd_held;
   opnd_t sd_opnd;
 
-  // Only the fields of an operand that the two sides read are kept
+  assign lw_in = '{slot: lw_opnd_i.slot, ctx: lw_opnd_i.ctx, mask: lw_opnd_i.mask};
+  assign sd_in = '{slot: sd_opnd_i.slot, ctx: sd_opnd_i.ctx, a: sd_opnd_i.a, mask: sd_opnd_i.mask};
+
   /* verilator lint_off PINCONNECTEMPTY */
   mvu_lsu_data_skid #(
-      .data_t(opnd_t)
+      .data_t(perm_opnd_t)
   ) u_lw_skid (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (lw_opnd_valid_i),
       .in_ready_o (lw_opnd_ready_o),
-      .in_data_i  (lw_opnd_i),
+      .in_data_i  (lw_in),
       .out_valid_o(lw_valid),
       .out_ready_i(lw_ready),
-      .out_data_o (lw_opnd),
+      .out_data_o (lw_held),
       .drop_i     (lw_drop),
       .full_o     ()
   );
 
   mvu_lsu_data_skid #(
-      .data_t(opnd_t)
+      .data_t(data_opnd_t)
   ) u_sd_skid (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (sd_opnd_valid_i),
       .in_ready_o (sd_opnd_ready_o),
-      .in_data_i  (sd_opnd_i),
+      .in_data_i  (sd_in),
       .out_valid_o(sd_valid),
       .out_ready_i(sd_ready),
-      .out_data_o (sd_opnd),
+      .out_data_o (sd_held),
       .drop_i     (sd_drop),
       .full_o     ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  always_comb begin
+    lw_opnd = '0;
+    lw_opnd.slot = lw_held.slot;
+    lw_opnd.ctx = lw_held.ctx;
+    lw_opnd.mask = lw_held.mask;
+    sd_opnd = '0;
+    sd_opnd.slot = sd_held.slot;
+    sd_opnd.ctx = sd_held.ctx;
+    sd_opnd.a = sd_held.a;
+    sd_opnd.mask = sd_held.mask;
+  end
+
   // The register file drops the operands of flushed slots, and so do we
-  assign lw_drop = lw_valid && flush_i.valid && flush_i.slots[lw_opnd.slot];
-  assign sd_drop = sd_valid && flush_i.valid && flush_i.slots[sd_opnd.slot];
+  assign lw_drop = lw_valid && flush_i.valid && flush_i.slots[lw_held.slot];
+  assign sd_drop = sd_valid && flush_i.valid && flush_i.slots[sd_held.slot];
 
   // Cross ordering views
   logic [LSU_INSNS-1:0] load_valid, load_busy, store_valid, store_busy;
