@@ -1381,9 +1381,9 @@ channel goes to several units, the deepest is given.
    * - ``lsu_kill_busy``
      - lsu_addr
      - issue
-     - 2
+     - 0
      - 1
-     - neither
+     - lsu_addr
    * - ``unit_disp_valid``
      - seq
      - units
@@ -1403,11 +1403,17 @@ channel goes to several units, the deepest is given.
      - 23
      - constant 1
    * - ``unit_disp_ready``
-     - perm, lsu_addr
+     - perm
      - seq
-     - 28
+     - 13
      - 22
      - neither
+   * - ``unit_disp_ready``
+     - lsu_addr
+     - seq
+     - 1
+     - 22
+     - neither (reset gate only)
    * - ``rq_valid``, ``rq``
      - ialu, imul, fma, fdiv, lsu_addr, lsu_data
      - seq, and vrf through seq
@@ -1457,11 +1463,17 @@ channel goes to several units, the deepest is given.
      - 11
      - fma
    * - ``opnd_ready``
-     - ialu, imul, fdiv, perm, lsu_addr, lsu_data
+     - ialu, imul, fdiv, perm
      - vrf
-     - 62
+     - 30
      - 11
      - neither
+   * - ``opnd_ready``
+     - lsu_addr, lsu_data
+     - vrf
+     - 0
+     - 11
+     - lsu_addr, lsu_data
    * - ``rd_done``
      - vrf
      - seq
@@ -1507,9 +1519,9 @@ channel goes to several units, the deepest is given.
    * - ``moved_valid``, ``moved_slot``
      - lsu_data
      - seq
-     - 43
+     - 0
      - 15
-     - neither
+     - lsu_data
    * - ``txn_valid``, ``txn``
      - lsu_addr
      - lsu_data
@@ -1519,9 +1531,9 @@ channel goes to several units, the deepest is given.
    * - ``txn_ready``
      - lsu_data
      - lsu_addr
-     - 18
-     - 3
-     - neither
+     - 0
+     - 9
+     - lsu_data
 
 Every channel marked neither has logic on both sides, for one of the
 following reasons.
