@@ -1838,6 +1838,7 @@
         fork run_fp_test(name, found); join
         if (!found) run_perm_test(name, found);
         if (!found) run_mem_test(name, found);
+        if (!found) run_bus_error_test(name, found);
         if (!found) env.fail($sformatf("unknown test %s", name));
       end
     endcase
