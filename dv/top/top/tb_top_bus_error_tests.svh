@@ -77,33 +77,41 @@
 
   task automatic release_errors(string label, int writes, int reads);
     /*verilator no_inline_task*/
+    int held = 0;
+    int still = 0;
     int waited = 0;
     int first_error = error_responses;
     int first_high = errors_while_high;
     int first_clear = errors_with_clear;
 
-    while (!env.failed && (u_mem.writes.size() < writes || u_mem.reads.size() < reads)) begin
+    // A design may hold a burst back behind an older access of the other
+    // kind, so the channels also open once nothing new has come for 300
+    // cycles
+    while (!env.failed && (u_mem.writes.size() < writes || u_mem.reads.size() < reads) &&
+           still < 300) begin
       @(negedge clk);
-      if (++waited == 5000)
-        env.fail($sformatf("%s: %0d of %0d write bursts and %0d of %0d read bursts held after %0d cycles",
-                           label, u_mem.writes.size(), writes, u_mem.reads.size(), reads,
-                           waited));
+      if (u_mem.writes.size() + u_mem.reads.size() == held) still++;
+      else still = 0;
+      held = u_mem.writes.size() + u_mem.reads.size();
     end
+    env.note($sformatf("%s: %0d write bursts and %0d read bursts held", label,
+                       u_mem.writes.size(), u_mem.reads.size()));
 
-    // Error kinds are drawn at AR and at the W burst, so the later traffic
-    // is clean again
-    env.b_err_pct = 0;
-    env.r_err_pct = 0;
     env.bus_clear_pct = 100;
     env.b_gap_pct = 0;
     env.r_gap_pct = 0;
 
-    waited = 0;
-    while (!env.failed && (u_mem.writes.size() > 0 || u_mem.b_valid_q || u_mem.reads.size() > 0 ||
-                           irq_expected || bus_err_irq)) begin
+    // Error kinds are drawn at AR and at the W burst, so the traffic after
+    // the round's own bursts is clean again
+    while (!env.failed && (error_responses - first_error < writes + reads || irq_expected ||
+                           bus_err_irq)) begin
       @(negedge clk);
-      if (++waited == 5000) env.fail($sformatf("%s: held responses not drained", label));
+      if (++waited == 5000)
+        env.fail($sformatf("%s: %0d error responses of %0d after %0d cycles", label,
+                           error_responses - first_error, writes + reads, waited));
     end
+    env.b_err_pct = 0;
+    env.r_err_pct = 0;
     env.bus_clear_pct = 5;
     env.b_gap_pct = 15;
     env.r_gap_pct = 15;
@@ -111,9 +119,6 @@
     env.note($sformatf("%s: %0d error responses, %0d while the interrupt was high, %0d in a clear cycle",
                        label, error_responses - first_error, errors_while_high - first_high,
                        errors_with_clear - first_clear));
-    if (error_responses - first_error < writes + reads)
-      env.fail($sformatf("%s: %0d error responses, expected %0d", label,
-                         error_responses - first_error, writes + reads));
     if (errors_while_high == first_high)
       env.fail($sformatf("%s: no error response met the interrupt high", label));
     if (errors_with_clear == first_clear)
