@@ -154,6 +154,17 @@ the window belongs to the access under test.
        the block must offer no response, raise no request or ``kill_done_o``
        and keep ``idle_o`` high, and ``issue_ready_o`` must be high from
        the second cycle. The lost instructions then run again (C9).
+   * - ``top/bus_error_irq``
+     - bus errors in consecutive cycles, on B alone (12 stores), on R alone
+       (6 loads) and on both (8 and 6), each access 32 bytes in a line of
+       its own. Every burst of a round gets an error response. The responses are held
+       back until all bursts of the round are waiting, or until no new burst
+       has come for 300 cycles, and are then released with no gaps. The core
+       clears the interrupt in the cycle after it sees it high and every
+       second cycle after that, so the second error meets the interrupt high
+       and the third meets the clear. The interrupt level and
+       ``bus_err_addr_o`` are checked every cycle against the interface
+       rules, and a round fails unless both cases occur in it (C11).
 
 A load counts as moved, and so committed, from the cycle in which its first
 read burst is granted, the cycle before ``axi_ar_valid_o`` rises. With

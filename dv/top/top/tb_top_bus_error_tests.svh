@@ -125,7 +125,7 @@
       env.fail($sformatf("%s: no error response met a clear", label));
   endtask
 
-  // Single-beat stores and loads of 32 bytes, each to a line of its own
+  // Stores and loads of 32 bytes, each in a line of its own
   function automatic void add_stores(int count, bit [63:0] base);
     /*verilator no_inline_task*/
     for (int k = 0; k < count; k++) env.add(vstore(64, 1 + k % 24, base + 64'(k * 64)));
