@@ -2,7 +2,9 @@
 // data moves (slides, gathers, compress) and mask operations with the scalar
 // moves. An instruction goes to its engine only while the other two are
 // idle, so requests, operands, writes and completions stay in program order
-// and the shared channels need no more than an OR of the engines' outputs.
+// and the engines' outputs merge through an OR. Every port is registered in
+// this module: requests, writes and completions leave from registers, and
+// dispatch and operands come in through skid registers with a registered ready.
 `include "mvu_assert.svh"
 
 module mvu_perm
@@ -54,62 +56,182 @@ module mvu_perm
   logic         [NUM_ENGINES-1:0] others_idle;
   perm_engine_e                   owner_q;
 
+  // Dispatch skid
+  logic                           disp_held_q;
+  disp_t                          disp_skid_q;
+  logic                           route_valid;
+  disp_t                          route;
+  logic                           route_take;
+
+  assign disp_ready_o = !disp_held_q;
+  assign route_valid = disp_held_q || disp_valid_i;
+  assign route = disp_held_q ? disp_skid_q : disp_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) disp_held_q <= 1'b0;
+    else if (!disp_held_q) disp_held_q <= disp_valid_i && !route_take;
+    else if (route_take) disp_held_q <= 1'b0;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!disp_held_q && disp_valid_i && !route_take) disp_skid_q <= disp_i;
+  end
+
   // Dispatch routing
-  assign target = engine_of(disp_i.uop.op);
+  assign target = engine_of(route.uop.op);
   assign target_onehot = NUM_ENGINES'(1) << target;
 
   always_comb begin
     for (int engine = 0; engine < NUM_ENGINES; engine++) begin
       others_idle[engine] = &(eng_idle | (NUM_ENGINES'(1) << engine));
-      eng_disp_valid[engine] = disp_valid_i && target_onehot[engine] && others_idle[engine];
+      eng_disp_valid[engine] = route_valid && target_onehot[engine] && others_idle[engine];
     end
   end
 
-  assign disp_ready_o = |(eng_disp_ready & target_onehot & others_idle);
+  assign route_take = route_valid && |(eng_disp_ready & target_onehot & others_idle);
 
   // The engine that took the last instruction owns the operand stream
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) owner_q <= ENG_RED;
-    else if (disp_valid_i && disp_ready_o) owner_q <= target;
+    else if (route_take) owner_q <= target;
   end
 
-  assign eng_opnd_valid = opnd_valid_i ? (NUM_ENGINES'(1) << owner_q) : '0;
-  assign opnd_ready_o = eng_opnd_ready[owner_q];
+  // Operand skid. Operand c is never read, so it is not held.
+  logic  opnd_held_q;
+  opnd_t opnd_skid_q;
+  logic  opnd_any;
+  opnd_t opnd_route;
+  logic  opnd_take;
 
-  // Shared outputs
-  cpl_t cpl_merged;
-  logic cpl_valid_q;
-  cpl_t cpl_q;
+  assign opnd_ready_o = !opnd_held_q;
+  assign opnd_any = opnd_held_q || opnd_valid_i;
 
   always_comb begin
-    rq_o = '0;
-    wr_o = '0;
+    opnd_route   = opnd_held_q ? opnd_skid_q : opnd_i;
+    opnd_route.c = '0;
+  end
+
+  assign eng_opnd_valid = opnd_any ? (NUM_ENGINES'(1) << owner_q) : '0;
+  assign opnd_take = opnd_any && eng_opnd_ready[owner_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) opnd_held_q <= 1'b0;
+    else if (!opnd_held_q) opnd_held_q <= opnd_valid_i && !opnd_take;
+    else if (opnd_take) opnd_held_q <= 1'b0;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!opnd_held_q && opnd_valid_i && !opnd_take) opnd_skid_q <= opnd_i;
+  end
+
+  // Merged engine outputs
+  op_req_t rq_merged;
+  wr_req_t wr_merged;
+  cpl_t    cpl_merged;
+
+  always_comb begin
+    rq_merged  = '0;
+    wr_merged  = '0;
     cpl_merged = '0;
     for (int engine = 0; engine < NUM_ENGINES; engine++) begin
-      if (eng_rq_valid[engine]) rq_o = rq_o | eng_rq[engine];
-      if (eng_wr_valid[engine]) wr_o = wr_o | eng_wr[engine];
+      if (eng_rq_valid[engine]) rq_merged = rq_merged | eng_rq[engine];
+      if (eng_wr_valid[engine]) wr_merged = wr_merged | eng_wr[engine];
       if (eng_cpl_valid[engine]) cpl_merged = cpl_merged | eng_cpl[engine];
     end
   end
 
-  assign rq_valid_o = |eng_rq_valid;
-  assign wr_valid_o = |eng_wr_valid;
+  // Request register
+  logic    rq_valid_q;
+  op_req_t rq_q;
+  logic    rq_free;
 
-  // Completions leave a cycle late from a register of their own, because the
-  // sequencer decodes the slot deep into its table. A later completion only
-  // holds the slot a cycle longer.
+  assign rq_free = !rq_valid_q || rq_ready_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cpl_valid_q <= 1'b0;
-      cpl_q       <= '0;
-    end else begin
-      cpl_valid_q <= |eng_cpl_valid;
-      if (|eng_cpl_valid) cpl_q <= cpl_merged;
-    end
+    if (!rst_ni) rq_valid_q <= 1'b0;
+    else if (rq_free) rq_valid_q <= |eng_rq_valid;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rq_free && |eng_rq_valid) rq_q <= rq_merged;
+  end
+
+  assign rq_valid_o = rq_valid_q;
+  assign rq_o = rq_q;
+
+  // Write register
+  logic    wr_valid_q;
+  wr_req_t wr_q;
+  logic    wr_free;
+
+  assign wr_free = !wr_valid_q || wr_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) wr_valid_q <= 1'b0;
+    else if (wr_free) wr_valid_q <= |eng_wr_valid;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wr_free && |eng_wr_valid) wr_q <= wr_merged;
+  end
+
+  assign wr_valid_o = wr_valid_q;
+  assign wr_o = wr_q;
+
+  // Completions. An engine reports a completion once its last write is in
+  // the write register, which may still be waiting for the register file.
+  // Such a completion waits in the queue, and the ones behind it wait too so
+  // that they stay in program order. Only the writeless instructions (vl 0
+  // and the scalar results) can complete behind it, and no more than
+  // NUM_SLOTS are ever in flight, so the queue cannot overflow.
+  logic                           cpl_arrive;
+  logic                           cpl_queued;
+  cpl_t                           cpl_queue_head;
+  cpl_t                           cpl_next;
+  logic                           cpl_blocked;
+  logic                           cpl_send;
+  logic                           cpl_push;
+  logic                           cpl_push_ready;
+  logic [$clog2(NUM_SLOTS+1)-1:0] cpl_count;
+  logic                           cpl_valid_q;
+  cpl_t                           cpl_q;
+
+  assign cpl_arrive = |eng_cpl_valid;
+  assign cpl_next = cpl_queued ? cpl_queue_head : cpl_merged;
+  assign cpl_blocked = wr_valid_q && !wr_ready_i && wr_q.slot == cpl_next.slot;
+  assign cpl_send = (cpl_queued || cpl_arrive) && !cpl_blocked;
+  assign cpl_push = cpl_arrive && (cpl_queued || cpl_blocked);
+
+  mvu_fifo #(
+      .DEPTH (NUM_SLOTS),
+      .data_t(cpl_t)
+  ) u_cpl_queue (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .flush_i     (1'b0),
+    .push_valid_i(cpl_push),
+    .push_ready_o(cpl_push_ready),
+    .push_data_i (cpl_merged),
+    .pop_valid_o (cpl_queued),
+    .pop_ready_i (cpl_send),
+    .pop_data_o  (cpl_queue_head),
+    .count_o     (cpl_count)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) cpl_valid_q <= 1'b0;
+    else cpl_valid_q <= cpl_send;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cpl_send) cpl_q <= cpl_next;
   end
 
   assign cpl_valid_o = cpl_valid_q;
   assign cpl_o = cpl_q;
+
+  logic unused_count;
+  assign unused_count = ^cpl_count;
 
   // Engines
   mvu_perm_red u_red (
@@ -117,15 +239,15 @@ module mvu_perm
     .rst_ni      (rst_ni),
     .disp_valid_i(eng_disp_valid[ENG_RED]),
     .disp_ready_o(eng_disp_ready[ENG_RED]),
-    .disp_i      (disp_i),
+    .disp_i      (route),
     .rq_valid_o  (eng_rq_valid[ENG_RED]),
-    .rq_ready_i  (rq_ready_i),
+    .rq_ready_i  (rq_free),
     .rq_o        (eng_rq[ENG_RED]),
     .opnd_valid_i(eng_opnd_valid[ENG_RED]),
     .opnd_ready_o(eng_opnd_ready[ENG_RED]),
-    .opnd_i      (opnd_i),
+    .opnd_i      (opnd_route),
     .wr_valid_o  (eng_wr_valid[ENG_RED]),
-    .wr_ready_i  (wr_ready_i),
+    .wr_ready_i  (wr_free),
     .wr_o        (eng_wr[ENG_RED]),
     .cpl_valid_o (eng_cpl_valid[ENG_RED]),
     .cpl_o       (eng_cpl[ENG_RED]),
@@ -137,15 +259,15 @@ module mvu_perm
     .rst_ni      (rst_ni),
     .disp_valid_i(eng_disp_valid[ENG_MOVE]),
     .disp_ready_o(eng_disp_ready[ENG_MOVE]),
-    .disp_i      (disp_i),
+    .disp_i      (route),
     .rq_valid_o  (eng_rq_valid[ENG_MOVE]),
-    .rq_ready_i  (rq_ready_i),
+    .rq_ready_i  (rq_free),
     .rq_o        (eng_rq[ENG_MOVE]),
     .opnd_valid_i(eng_opnd_valid[ENG_MOVE]),
     .opnd_ready_o(eng_opnd_ready[ENG_MOVE]),
-    .opnd_i      (opnd_i),
+    .opnd_i      (opnd_route),
     .wr_valid_o  (eng_wr_valid[ENG_MOVE]),
-    .wr_ready_i  (wr_ready_i),
+    .wr_ready_i  (wr_free),
     .wr_o        (eng_wr[ENG_MOVE]),
     .cpl_valid_o (eng_cpl_valid[ENG_MOVE]),
     .cpl_o       (eng_cpl[ENG_MOVE]),
@@ -157,15 +279,15 @@ module mvu_perm
     .rst_ni      (rst_ni),
     .disp_valid_i(eng_disp_valid[ENG_MASK]),
     .disp_ready_o(eng_disp_ready[ENG_MASK]),
-    .disp_i      (disp_i),
+    .disp_i      (route),
     .rq_valid_o  (eng_rq_valid[ENG_MASK]),
-    .rq_ready_i  (rq_ready_i),
+    .rq_ready_i  (rq_free),
     .rq_o        (eng_rq[ENG_MASK]),
     .opnd_valid_i(eng_opnd_valid[ENG_MASK]),
     .opnd_ready_o(eng_opnd_ready[ENG_MASK]),
-    .opnd_i      (opnd_i),
+    .opnd_i      (opnd_route),
     .wr_valid_o  (eng_wr_valid[ENG_MASK]),
-    .wr_ready_i  (wr_ready_i),
+    .wr_ready_i  (wr_free),
     .wr_o        (eng_wr[ENG_MASK]),
     .cpl_valid_o (eng_cpl_valid[ENG_MASK]),
     .cpl_o       (eng_cpl[ENG_MASK]),
@@ -176,7 +298,13 @@ module mvu_perm
   `MVU_ASSERT(OneRequester, $onehot0(eng_rq_valid), clk_i, rst_ni)
   `MVU_ASSERT(OneWriter, $onehot0(eng_wr_valid), clk_i, rst_ni)
   `MVU_ASSERT(OneCompleter, $onehot0(eng_cpl_valid), clk_i, rst_ni)
-  `MVU_ASSERT(OwnerOnly, ((eng_rq_valid | eng_wr_valid | eng_cpl_valid) &
-                          ~(NUM_ENGINES'(1) << owner_q)) == '0, clk_i, rst_ni)
+  `MVU_ASSERT(OwnerOnly,
+              ((eng_rq_valid | eng_wr_valid | eng_cpl_valid) & ~(NUM_ENGINES'(1) << owner_q)) == '0,
+              clk_i, rst_ni)
+  `MVU_ASSERT(CplQueueRoom, cpl_push |-> cpl_push_ready, clk_i, rst_ni)
+  `MVU_ASSERT(CplBehindLastWrite, cpl_valid_o |-> !(wr_valid_o && wr_o.slot == cpl_o.slot), clk_i,
+              rst_ni)
+  `MVU_ASSERT_STABLE(RqStable, rq_valid_o, rq_ready_i, rq_o, clk_i, rst_ni)
+  `MVU_ASSERT_STABLE(WrStable, wr_valid_o, wr_ready_i, wr_o, clk_i, rst_ni)
 
 endmodule
