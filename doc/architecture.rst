@@ -825,6 +825,18 @@ while the other two are idle, so requests, operands, writes and completions
 stay in program order and the channels are an OR of the engines' outputs.
 The unit reads operands a and b only.
 
+Every port of ``mvu_perm`` is registered. Requests and writes leave from a
+register each, which takes the next request or write from the engines while
+it is empty or being emptied, so it costs a cycle of latency but no rate.
+A micro-op or an operand beat goes straight to the engines and lands in a
+skid register only when the engine cannot take it, and the ready of either
+channel is that skid register's empty flag. An engine reports a completion
+once its last write is in the write register, so the completion waits in a
+queue (NUM_SLOTS entries) while that write waits for the register file.
+Completions behind it queue too, because they must stay in program order. A
+completion thus leaves one cycle after the handshake of its last write at
+the earliest, as in the other units.
+
 The reduction engine holds one instruction at a time. It requests vs2 in
 group order, one request per source group (two beats for a widening form),
 with vs1 on the first request and vd on the last. Integer beats are reduced

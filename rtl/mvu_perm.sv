@@ -4,7 +4,7 @@
 // idle, so requests, operands, writes and completions stay in program order
 // and the engines' outputs merge through an OR. Every port is registered in
 // this module: requests, writes and completions leave from registers, and
-// dispatch and operands come in through skid registers with a registered ready.
+// micro-ops and operands come in through buffers whose ready is a register.
 `include "mvu_assert.svh"
 
 module mvu_perm
@@ -64,8 +64,25 @@ module mvu_perm
   logic                           route_take;
 
   assign disp_ready_o = !disp_held_q;
-  assign route_valid = disp_held_q || disp_valid_i;
-  assign route = disp_held_q ? disp_skid_q : disp_i;
+  assign route_valid  = disp_held_q || disp_valid_i;
+
+  // Fields no engine reads are dropped, so the skid register does not hold them
+  always_comb begin
+    route               = disp_held_q ? disp_skid_q : disp_i;
+    route.uop.unit      = UNIT_PERM;
+    route.uop.eew_d     = SEW_8;
+    route.uop.eew_a     = SEW_8;
+    route.uop.eew_b     = SEW_8;
+    route.uop.mask_dst  = 1'b0;
+    route.uop.vstart    = '0;
+    route.uop.vta       = 1'b0;
+    route.uop.vma       = 1'b0;
+    route.uop.rs2       = '0;
+    route.uop.vxrm      = vxrm_e'(0);
+    route.uop.mem       = '0;
+    route.uop.rd_groups = '0;
+    route.uop.wr_groups = '0;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) disp_held_q <= 1'b0;
@@ -96,32 +113,46 @@ module mvu_perm
     else if (route_take) owner_q <= target;
   end
 
-  // Operand skid. Operand c is never read, so it is not held.
-  logic  opnd_held_q;
-  opnd_t opnd_skid_q;
-  logic  opnd_any;
+  // Operand buffer of two registers. The engines read the head register,
+  // which keeps the wide operand fanout off the input port, and a beat that
+  // arrives while the head waits lands in the spare register.
+  logic  opnd_head_valid_q;
+  opnd_t opnd_head_q;
+  logic  opnd_spare_valid_q;
+  opnd_t opnd_spare_q;
   opnd_t opnd_route;
   logic  opnd_take;
+  logic  opnd_head_free;
+  logic  opnd_arrive;
 
-  assign opnd_ready_o = !opnd_held_q;
-  assign opnd_any = opnd_held_q || opnd_valid_i;
+  assign opnd_ready_o = !opnd_spare_valid_q;
+  assign opnd_arrive  = opnd_valid_i && !opnd_spare_valid_q;
 
   always_comb begin
-    opnd_route   = opnd_held_q ? opnd_skid_q : opnd_i;
+    opnd_route   = opnd_head_q;
     opnd_route.c = '0;
   end
 
-  assign eng_opnd_valid = opnd_any ? (NUM_ENGINES'(1) << owner_q) : '0;
-  assign opnd_take = opnd_any && eng_opnd_ready[owner_q];
+  assign eng_opnd_valid = opnd_head_valid_q ? (NUM_ENGINES'(1) << owner_q) : '0;
+  assign opnd_take = opnd_head_valid_q && eng_opnd_ready[owner_q];
+  assign opnd_head_free = !opnd_head_valid_q || opnd_take;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) opnd_held_q <= 1'b0;
-    else if (!opnd_held_q) opnd_held_q <= opnd_valid_i && !opnd_take;
-    else if (opnd_take) opnd_held_q <= 1'b0;
+    if (!rst_ni) begin
+      opnd_head_valid_q  <= 1'b0;
+      opnd_spare_valid_q <= 1'b0;
+    end else if (opnd_head_free) begin
+      opnd_head_valid_q  <= opnd_spare_valid_q || opnd_arrive;
+      opnd_spare_valid_q <= 1'b0;
+    end else if (opnd_arrive) begin
+      opnd_spare_valid_q <= 1'b1;
+    end
   end
 
   always_ff @(posedge clk_i) begin
-    if (!opnd_held_q && opnd_valid_i && !opnd_take) opnd_skid_q <= opnd_i;
+    if (opnd_head_free && opnd_spare_valid_q) opnd_head_q <= opnd_spare_q;
+    else if (opnd_head_free && opnd_arrive) opnd_head_q <= opnd_i;
+    if (!opnd_head_free && opnd_arrive) opnd_spare_q <= opnd_i;
   end
 
   // Merged engine outputs
