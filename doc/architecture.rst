@@ -828,9 +828,12 @@ The unit reads operands a and b only.
 Every port of ``mvu_perm`` is registered. Requests and writes leave from a
 register each, which takes the next request or write from the engines while
 it is empty or being emptied, so it costs a cycle of latency but no rate.
-A micro-op or an operand beat goes straight to the engines and lands in a
-skid register only when the engine cannot take it, and the ready of either
-channel is that skid register's empty flag. An engine reports a completion
+A micro-op goes straight to its engine and lands in a skid register only
+when the engine cannot take it. Operand beats pass through two registers,
+the head that the engines read and a spare that takes a beat arriving while
+the head waits, so an operand reaches the engine a cycle after its handshake
+and still one beat per cycle. The ready of either channel is the empty flag
+of the skid or spare register. An engine reports a completion
 once its last write is in the write register, so the completion waits in a
 queue (NUM_SLOTS entries) while that write waits for the register file.
 Completions behind it queue too, because they must stay in program order. A
