@@ -210,59 +210,42 @@ module mvu_perm
   assign wr_o = wr_q;
 
   // Completions. An engine reports a completion once its last write is in
-  // the write register, which may still be waiting for the register file.
-  // Such a completion waits in the queue, and the ones behind it wait too so
-  // that they stay in program order. Only the writeless instructions (vl 0
-  // and the scalar results) can complete behind it, and no more than
-  // NUM_SLOTS are ever in flight, so the queue cannot overflow.
-  logic                           cpl_arrive;
-  logic                           cpl_queued;
-  cpl_t                           cpl_queue_head;
-  cpl_t                           cpl_next;
-  logic                           cpl_blocked;
-  logic                           cpl_send;
-  logic                           cpl_push;
-  logic                           cpl_push_ready;
-  logic [$clog2(NUM_SLOTS+1)-1:0] cpl_count;
-  logic                           cpl_valid_q;
-  cpl_t                           cpl_q;
+  // the write register, which may still be waiting for the register file, so
+  // the completion waits in the hold register until that write is taken.
+  // Every engine decides a completion only in a cycle where its wr_ready is
+  // high, and wr_ready is low while a completion waits, so a second one can
+  // never arrive behind it.
+  logic cpl_arrive;
+  logic cpl_hold_valid_q;
+  cpl_t cpl_hold_q;
+  cpl_t cpl_next;
+  logic cpl_blocked;
+  logic cpl_send;
+  logic cpl_valid_q;
+  cpl_t cpl_q;
 
   assign cpl_arrive = |eng_cpl_valid;
-  assign cpl_next = cpl_queued ? cpl_queue_head : cpl_merged;
+  assign cpl_next = cpl_hold_valid_q ? cpl_hold_q : cpl_merged;
   assign cpl_blocked = wr_valid_q && !wr_ready_i && wr_q.slot == cpl_next.slot;
-  assign cpl_send = (cpl_queued || cpl_arrive) && !cpl_blocked;
-  assign cpl_push = cpl_arrive && (cpl_queued || cpl_blocked);
-
-  mvu_fifo #(
-      .DEPTH (NUM_SLOTS),
-      .data_t(cpl_t)
-  ) u_cpl_queue (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .flush_i     (1'b0),
-    .push_valid_i(cpl_push),
-    .push_ready_o(cpl_push_ready),
-    .push_data_i (cpl_merged),
-    .pop_valid_o (cpl_queued),
-    .pop_ready_i (cpl_send),
-    .pop_data_o  (cpl_queue_head),
-    .count_o     (cpl_count)
-  );
+  assign cpl_send = (cpl_hold_valid_q || cpl_arrive) && !cpl_blocked;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) cpl_valid_q <= 1'b0;
-    else cpl_valid_q <= cpl_send;
+    if (!rst_ni) begin
+      cpl_hold_valid_q <= 1'b0;
+      cpl_valid_q      <= 1'b0;
+    end else begin
+      cpl_hold_valid_q <= (cpl_hold_valid_q || cpl_arrive) && cpl_blocked;
+      cpl_valid_q      <= cpl_send;
+    end
   end
 
   always_ff @(posedge clk_i) begin
+    if (!cpl_hold_valid_q && cpl_arrive && cpl_blocked) cpl_hold_q <= cpl_merged;
     if (cpl_send) cpl_q <= cpl_next;
   end
 
   assign cpl_valid_o = cpl_valid_q;
   assign cpl_o = cpl_q;
-
-  logic unused_count;
-  assign unused_count = ^cpl_count;
 
   // Engines
   mvu_perm_red u_red (
@@ -332,7 +315,7 @@ module mvu_perm
   `MVU_ASSERT(OwnerOnly,
               ((eng_rq_valid | eng_wr_valid | eng_cpl_valid) & ~(NUM_ENGINES'(1) << owner_q)) == '0,
               clk_i, rst_ni)
-  `MVU_ASSERT(CplQueueRoom, cpl_push |-> cpl_push_ready, clk_i, rst_ni)
+  `MVU_ASSERT(OneHeldCompletion, cpl_hold_valid_q |-> !cpl_arrive, clk_i, rst_ni)
   `MVU_ASSERT(CplBehindLastWrite, cpl_valid_o |-> !(wr_valid_o && wr_o.slot == cpl_o.slot), clk_i,
               rst_ni)
   `MVU_ASSERT_STABLE(RqStable, rq_valid_o, rq_ready_i, rq_o, clk_i, rst_ni)

@@ -243,7 +243,7 @@ module mvu_perm_mask
 
     rq_load = !rq_valid_q || rq_ready_i;
     step_issue = order_valid && !head.empty && rq_load && beat_slots_ready;
-    empty_retire = order_valid && head.empty && (steps_out_q == '0);
+    empty_retire = order_valid && head.empty && (steps_out_q == '0) && wr_ready_i;
     order_pop = (step_issue && step_final) || empty_retire;
 
     // Element ops step through destination groups, the rest through mask groups
@@ -340,7 +340,7 @@ module mvu_perm_mask
   assign rq_valid_o = rq_valid_q;
   assign rq_o = rq_q;
 
-  // Operand beats, registered on arrival and computed in the next cycle
+  // Operand beats, computed where they stand in the unit's operand head register
 
   entry_t                             beat;
   logic     [             SLOT_W-1:0] beat_slot;
@@ -350,19 +350,18 @@ module mvu_perm_mask
   logic                               beat_take;
   logic                               w_free;
 
-  logic                               op_valid_q;
-  perm_op_e                           op_op_q;
-  vsew_e                              op_sew_q;
-  logic                               op_vm_q;
-  logic     [             VREG_W-1:0] op_vd_q;
-  logic     [             SLOT_W-1:0] op_slot_q;
-  logic     [              StepW-1:0] op_step_q;
-  logic                               op_final_q;
-  logic     [             LimitW-1:0] op_limit_q;
-  logic     [            GROUP_W-1:0] op_a_q;
-  logic     [            GROUP_W-1:0] op_b_q;
-  logic     [        MASK_STEP_W-1:0] op_mask_q;
-  logic                               op_free;
+  logic                               op_valid;
+  perm_op_e                           op_op;
+  vsew_e                              op_sew;
+  logic                               op_vm;
+  logic     [             VREG_W-1:0] op_vd;
+  logic     [             SLOT_W-1:0] op_slot;
+  logic     [              StepW-1:0] op_step;
+  logic                               op_final;
+  logic     [             LimitW-1:0] op_limit;
+  logic     [            GROUP_W-1:0] op_a;
+  logic     [            GROUP_W-1:0] op_b;
+  logic     [        MASK_STEP_W-1:0] op_mask;
   logic                               op_advance;
 
   logic     [             CountW-1:0] run_count_q;
@@ -398,55 +397,43 @@ module mvu_perm_mask
   );
 
   assign beat = table_q[beat_slot];
-  assign opnd_ready_o = op_free;
-  assign beat_take = opnd_valid_i && opnd_ready_o;
+  // The beat is taken when its step moves to the write stage. Until then it
+  // stays in the operand head register of mvu_perm, which is why the engine
+  // keeps no copy of it and reads it straight from its input.
+  assign op_valid = opnd_valid_i;
+  assign op_advance = op_valid && w_free;
+  assign opnd_ready_o = w_free;
+  assign beat_take = op_advance;
 
-  // Operand register. The operands reach the unit late in the cycle, too
-  // late for the popcount and lookup of a whole step behind them.
-  assign op_free = !op_valid_q || w_free;
-  assign op_advance = op_valid_q && w_free;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      op_valid_q <= 1'b0;
-    end else if (op_free) begin
-      op_valid_q <= beat_take;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (beat_take) begin
-      op_op_q <= beat.op;
-      op_sew_q <= beat.sew;
-      op_vm_q <= beat.vm;
-      op_vd_q <= beat.vd;
-      op_slot_q <= opnd_i.slot;
-      op_step_q <= opnd_i.ctx[StepW-1:0];
-      op_final_q <= opnd_i.ctx[CtxFinal];
-      op_limit_q <= opnd_i.ctx[CtxLimit+:LimitW];
-      op_a_q <= opnd_i.a;
-      op_b_q <= opnd_i.b;
-      op_mask_q <= opnd_i.mask;
-    end
-  end
+  assign op_op = beat.op;
+  assign op_sew = beat.sew;
+  assign op_vm = beat.vm;
+  assign op_vd = beat.vd;
+  assign op_slot = opnd_i.slot;
+  assign op_step = opnd_i.ctx[StepW-1:0];
+  assign op_final = opnd_i.ctx[CtxFinal];
+  assign op_limit = opnd_i.ctx[CtxLimit+:LimitW];
+  assign op_a = opnd_i.a;
+  assign op_b = opnd_i.b;
+  assign op_mask = opnd_i.mask;
 
   // The scalar of vmv.s.x and vfmv.s.f is read when its beat leaves the
   // operand register, so the next one may be dispatched only after that
-  assign scalar_taken = op_advance && op_op_q inside {PERM_MV_S_X, PERM_FMV_S_F};
-  assign beat_first   = (op_step_q == '0);
+  assign scalar_taken = op_advance && op_op inside {PERM_MV_S_X, PERM_FMV_S_F};
+  assign beat_first = (op_step == '0);
 
   mvu_perm_mask_step #(
       .StepW (StepW),
       .CountW(CountW)
   ) u_step (
-      .op_i     (op_op_q),
-      .sew_i    (op_sew_q),
-      .vm_i     (op_vm_q),
-      .limit_i  (op_limit_q),
-      .step_i   (op_step_q),
-      .a_i      (op_a_q),
-      .b_i      (op_b_q),
-      .mask_i   (op_mask_q),
+      .op_i     (op_op),
+      .sew_i    (op_sew),
+      .vm_i     (op_vm),
+      .limit_i  (op_limit),
+      .step_i   (op_step),
+      .a_i      (op_a),
+      .b_i      (op_b),
+      .mask_i   (op_mask),
       .scalar_i (scalar_q),
       .count_i  (beat_first ? '0 : run_count_q),
       .found_i  (beat_first ? 1'b0 : run_found_q),
@@ -585,7 +572,9 @@ module mvu_perm_mask
   assign wr_valid_o = w_valid_q && w_write_q;
   assign wr_o = w_req;
   assign w_fire = wr_valid_o && wr_ready_i;
-  assign w_drain = w_valid_q && (!w_write_q || (wr_ready_i && !w_more));
+  // A step that writes nothing also waits for wr_ready, so a completion is
+  // only decided in a cycle where the unit's write register can move
+  assign w_drain = w_valid_q && wr_ready_i && (!w_write_q || !w_more);
   assign w_free = !w_valid_q || w_drain;
   assign write_completes = w_drain && w_final_q;
 
@@ -599,7 +588,7 @@ module mvu_perm_mask
     end else if (w_free) begin
       w_valid_q <= op_advance;
       w_write_q <= op_advance && s_write;
-      w_final_q <= op_advance && op_final_q;
+      w_final_q <= op_advance && op_final;
       w_full_q <= s_full;
       w_windows_q <= s_windows;
     end else if (w_fire) begin
@@ -610,9 +599,9 @@ module mvu_perm_mask
 
   always_ff @(posedge clk_i) begin
     if (op_advance) begin
-      w_op_q <= op_op_q;
-      w_slot_q <= op_slot_q;
-      w_group_q <= {op_vd_q, 1'b0} + GROUP_IDX_W'(op_step_q);
+      w_op_q <= op_op;
+      w_slot_q <= op_slot;
+      w_group_q <= {op_vd, 1'b0} + GROUP_IDX_W'(op_step);
       w_payload_q <= s_payload;
       w_edge_q <= s_edge;
       w_be_q <= s_be;
@@ -733,7 +722,7 @@ module mvu_perm_mask
               rst_ni)
   `MVU_ASSERT(StepsOutFit, step_issue |-> steps_out_q != '1, clk_i, rst_ni)
   `MVU_ASSERT(StepsOutDrain, w_drain |-> steps_out_q != '0, clk_i, rst_ni)
-  `MVU_ASSERT(IdleQuiet, idle_o |-> !rq_valid_o && !op_valid_q && !w_valid_q && !cpl_valid_o,
-              clk_i, rst_ni)
+  `MVU_ASSERT(IdleQuiet, idle_o |-> !rq_valid_o && !op_valid && !w_valid_q && !cpl_valid_o, clk_i,
+              rst_ni)
 
 endmodule

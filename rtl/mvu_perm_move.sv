@@ -63,7 +63,7 @@ module mvu_perm_move
     .ring_o        (ring),
     .head_ptr_o    (head_ptr),
     .ring_empty_o  (ring_empty),
-    .backend_idle_i(backend_idle),
+    .backend_idle_i(backend_idle && wr_ready_i),
     .write_retire_i(write_retire),
     .retire_o      (retire)
   );
@@ -206,8 +206,10 @@ module mvu_perm_move
   logic    [SLOT_W-1:0] cpl_slot_q;
 
   // A destination group with no active element is still written, with every
-  // enable off, so that the scoreboard sees it written before completion
-  assign w_drain = w_valid_q && (!w_write_q || wr_ready_i);
+  // enable off, so that the scoreboard sees it written before completion.
+  // A step that writes nothing waits for wr_ready too, so a completion is
+  // only decided in a cycle where the unit's write register can move.
+  assign w_drain = w_valid_q && wr_ready_i;
   assign w_free  = !w_valid_q || w_drain;
   assign w_load  = funnel_load || gather_load;
 

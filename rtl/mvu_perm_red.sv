@@ -157,7 +157,9 @@ module mvu_perm_red
     disp_insn.final_step = StepW'((rounded_vl >> elem_log(disp_insn.width)) - 1'b1);
   end
 
-  assign disp_ready_o = (state_q == ST_IDLE);
+  // A reduction with vl 0 completes at dispatch, so dispatch also waits for
+  // wr_ready, like every other completion of the unit
+  assign disp_ready_o = (state_q == ST_IDLE) && wr_ready_i;
   assign disp_fire = disp_valid_i && disp_ready_o;
   assign disp_empty = (disp_i.uop.vl == '0);
 
