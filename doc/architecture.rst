@@ -835,10 +835,12 @@ the head waits, so an operand reaches the engine a cycle after its handshake
 and still one beat per cycle. The ready of either channel is the empty flag
 of the skid or spare register. An engine reports a completion
 once its last write is in the write register, so the completion waits in a
-queue (NUM_SLOTS entries) while that write waits for the register file.
-Completions behind it queue too, because they must stay in program order. A
-completion thus leaves one cycle after the handshake of its last write at
-the earliest, as in the other units.
+hold register while that write waits for the register file. It leaves one
+cycle after the handshake of its last write at the earliest, as in the other
+units. Every engine decides a completion only in a cycle where its write
+ready is high, including the instructions that write nothing (vl 0 and the
+scalar results), so no second completion can arrive while one is held and
+completions stay in program order.
 
 The reduction engine holds one instruction at a time. It requests vs2 in
 group order, one request per source group (two beats for a widening form),
