@@ -886,9 +886,8 @@ that holds the selected element. Gather and compress reads never carry
 The mask engine steps one mask group (256 bits) per request for the mask
 logic, ``vcpop``, ``vfirst`` and ``vmsbf``/``vmsif``/``vmsof``, and one
 destination group per request for ``viota`` and ``vid``. Each operand beat
-is first held in an operand register and computed in the next cycle into the
-write register, because the operands reach the unit too late in the cycle for
-a whole step's popcount and lookup. A running count, a found bit and the first
+is computed where it stands in the unit's operand head register, which
+holds it until the step moves into the write register. A running count, a found bit and the first
 index are carried from step to step. A masked mask result reads v0 as
 operand b. An unmasked mask result is written as whole bytes with byte
 enables, plus one ``WR_MASK`` run when the body ends inside a byte. A
