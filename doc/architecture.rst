@@ -1403,11 +1403,17 @@ channel goes to several units, the deepest is given.
      - 23
      - constant 1
    * - ``unit_disp_ready``
-     - perm, lsu_addr
+     - lsu_addr
      - seq
      - 28
      - 22
      - neither
+   * - ``unit_disp_ready``
+     - perm
+     - seq
+     - 0
+     - 22
+     - perm
    * - ``rq_valid``, ``rq``
      - ialu, imul, fma, fdiv, lsu_addr, lsu_data
      - seq, and vrf through seq
@@ -1417,9 +1423,9 @@ channel goes to several units, the deepest is given.
    * - ``rq_valid``, ``rq``
      - perm
      - seq, and vrf through seq
-     - 5
+     - 0
      - 35
-     - neither
+     - perm
    * - ``rq_ready``
      - seq
      - units
@@ -1457,7 +1463,13 @@ channel goes to several units, the deepest is given.
      - 11
      - fma
    * - ``opnd_ready``
-     - ialu, imul, fdiv, perm, lsu_addr, lsu_data
+     - perm
+     - vrf
+     - 0
+     - 11
+     - perm
+   * - ``opnd_ready``
+     - ialu, imul, fdiv, lsu_addr, lsu_data
      - vrf
      - 62
      - 11
@@ -1475,9 +1487,15 @@ channel goes to several units, the deepest is given.
      - 33
      - units
    * - ``wr_valid``, ``wr``
-     - fma, imul, perm
+     - perm
      - vrf, and seq through vrf
-     - 21
+     - 0
+     - 33
+     - perm
+   * - ``wr_valid``, ``wr``
+     - fma, imul
+     - vrf, and seq through vrf
+     - 2
      - 33
      - neither
    * - ``wr_ready``

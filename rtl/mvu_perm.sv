@@ -66,15 +66,13 @@ module mvu_perm
   assign disp_ready_o = !disp_held_q;
   assign route_valid  = disp_held_q || disp_valid_i;
 
-  // Fields no engine reads are dropped, so the skid register does not hold them
+  // Fields no engine reads are dropped, so the skid register does not hold
+  // them. The unit, vstart and mask_dst fields stay for the engines' checks.
   always_comb begin
     route               = disp_held_q ? disp_skid_q : disp_i;
-    route.uop.unit      = UNIT_PERM;
     route.uop.eew_d     = SEW_8;
     route.uop.eew_a     = SEW_8;
     route.uop.eew_b     = SEW_8;
-    route.uop.mask_dst  = 1'b0;
-    route.uop.vstart    = '0;
     route.uop.vta       = 1'b0;
     route.uop.vma       = 1'b0;
     route.uop.rs2       = '0;
