@@ -841,6 +841,23 @@ while the other two are idle, so requests, operands, writes and completions
 stay in program order and the channels are an OR of the engines' outputs.
 The unit reads operands a and b only.
 
+Every port of ``mvu_perm`` is registered. Requests and writes leave from a
+register each, which takes the next request or write from the engines while
+it is empty or being emptied, so it costs a cycle of latency but no rate.
+A micro-op goes straight to its engine and lands in a skid register only
+when the engine cannot take it. Operand beats pass through two registers,
+the head that the engines read and a spare that takes a beat arriving while
+the head waits, so an operand reaches the engine a cycle after its handshake
+and still one beat per cycle. The ready of either channel is the empty flag
+of the skid or spare register. An engine reports a completion
+once its last write is in the write register, so the completion waits in a
+hold register while that write waits for the register file. It leaves one
+cycle after the handshake of its last write at the earliest, as in the other
+units. Every engine decides a completion only in a cycle where its write
+ready is high, including the instructions that write nothing (vl 0 and the
+scalar results), so no second completion can arrive while one is held and
+completions stay in program order.
+
 The reduction engine holds one instruction at a time. It requests vs2 in
 group order, one request per source group (two beats for a widening form),
 with vs1 on the first request and vd on the last. Integer beats are reduced
@@ -885,9 +902,8 @@ that holds the selected element. Gather and compress reads never carry
 The mask engine steps one mask group (256 bits) per request for the mask
 logic, ``vcpop``, ``vfirst`` and ``vmsbf``/``vmsif``/``vmsof``, and one
 destination group per request for ``viota`` and ``vid``. Each operand beat
-is first held in an operand register and computed in the next cycle into the
-write register, because the operands reach the unit too late in the cycle for
-a whole step's popcount and lookup. A running count, a found bit and the first
+is computed where it stands in the unit's operand head register, which
+holds it until the step moves into the write register. A running count, a found bit and the first
 index are carried from step to step. A masked mask result reads v0 as
 operand b. An unmasked mask result is written as whole bytes with byte
 enables, plus one ``WR_MASK`` run when the body ends inside a byte. A
@@ -1406,9 +1422,9 @@ channel goes to several units, the deepest is given.
    * - ``unit_disp_ready``
      - perm
      - seq
-     - 13
+     - 0
      - 22
-     - neither
+     - perm
    * - ``unit_disp_ready``
      - lsu_addr
      - seq
@@ -1424,9 +1440,9 @@ channel goes to several units, the deepest is given.
    * - ``rq_valid``, ``rq``
      - perm
      - seq, and vrf through seq
-     - 5
+     - 0
      - 35
-     - neither
+     - perm
    * - ``rq_ready``
      - seq
      - units
@@ -1464,7 +1480,13 @@ channel goes to several units, the deepest is given.
      - 11
      - fma
    * - ``opnd_ready``
-     - ialu, imul, fdiv, perm
+     - perm
+     - vrf
+     - 0
+     - 11
+     - perm
+   * - ``opnd_ready``
+     - ialu, imul, fdiv
      - vrf
      - 30
      - 11
@@ -1488,9 +1510,15 @@ channel goes to several units, the deepest is given.
      - 33
      - units
    * - ``wr_valid``, ``wr``
-     - fma, imul, perm
+     - perm
      - vrf, and seq through vrf
-     - 21
+     - 0
+     - 33
+     - perm
+   * - ``wr_valid``, ``wr``
+     - fma, imul
+     - vrf, and seq through vrf
+     - 2
      - 33
      - neither
    * - ``wr_ready``
