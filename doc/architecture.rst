@@ -102,10 +102,11 @@ An instruction passes five steps.
    than the pointer is dispatched to a compute unit or moves data. The
    pointer itself commits early, at its first bus request, which keeps the
    block making progress however often the core kills.
-4. **Dispatch and execute.** ``mvu_seq`` dispatches one instruction per
-   cycle, in order, to its unit, and only when the unit accepts it in the same
-   cycle. Units work through their instructions in order, group by group, and
-   every step is approved by the scoreboard.
+4. **Dispatch and execute.** ``mvu_seq`` takes one instruction per cycle, in
+   order, into a free slot and hands it to its unit from a two-entry
+   dispatch buffer, at the earliest in the next cycle. Units work through
+   their instructions in order, group by group, and every step is approved
+   by the scoreboard.
 5. **Retire.** Responses leave the retire table in order, and only for
    committed entries. A compute instruction retires when it completes,
    since its flags and scalar result are known only then. A memory
@@ -180,7 +181,8 @@ same way with its first ARVALID.
 Channels
 ========
 
-Every channel is a valid/ready handshake unless its table says otherwise.
+Every channel is a valid/ready handshake unless its table or text says
+otherwise.
 The types are in ``mvu_pkg``.
 
 Issue and sequencer
@@ -227,6 +229,15 @@ Issue and sequencer
      - ``flush_t``, no ready
      - in the cycle after ``kill_i``: every valid slot younger than the
        pointer, and the pointer slot unless committed
+
+Both ``disp_valid`` and ``disp_ready`` come straight from registers, and
+``disp_ready`` says only that ``mvu_seq`` has a free slot, room in its
+dispatch buffer, no flush and no open fault. It cannot look at the uop, so
+the rule that a compute uop waits behind an open pre-pass is applied by both
+sides from ``commit_ptr``. A uop is transferred in a cycle with
+``disp_valid`` and ``disp_ready`` high where it is a memory uop or
+``commit_ptr.valid`` is low. It takes its slot (``disp_slot``) and its
+retire-table entry in that cycle.
 
 ``uop_t`` carries everything a unit needs: unit and operation, SEW, LMUL and
 the EEWs of destination (``eew_d``), first source (``eew_a``, vs1 or scalar)
@@ -330,6 +341,15 @@ Dispatch and operands
      - seq
      - ``rd_done_t``, no ready
      - groups whose last read by a slot has been performed
+
+``unit_disp_valid`` and ``unit_disp`` come from the front entry of the
+dispatch buffer in ``mvu_seq``, whose slot is already allocated. The second
+entry takes the next uop while a unit refuses the front one, so one uop per
+cycle reaches the units whenever they accept. Nothing is offered in the flush
+cycle. An entry that the flush spares is offered again in the cycle after
+it, and one that it flushes is dropped. For example a ``vfmacc.vv`` taken
+from ``mvu_issue`` in cycle t is offered to ``mvu_fma`` in cycle t + 1, and
+the next uop, taken in t + 1, follows in t + 2.
 
 The requesters are ``RQ_IALU``, ``RQ_IMUL``, ``RQ_FMA``, ``RQ_FDIV`` and
 ``RQ_PERM`` for the compute units, ``RQ_LPX`` (pre-pass index and mask

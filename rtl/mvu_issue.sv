@@ -52,7 +52,7 @@ module mvu_issue
   csr_state_t run_d, run_q;
   csr_state_t arch_csr;
   logic arch_vxsat;
-  logic rt_empty, rt_full, fault_seen;
+  logic rt_empty, rt_full, rt_full_next, fault_seen;
 
   // Issue queue
   logic iq_valid, iq_pop, iq_push_ready;
@@ -117,12 +117,20 @@ module mvu_issue
   assign d2_advance = d2_valid_q && (!s3_valid_q || s3_fire) && !hold_fault_q && !kill_q;
 
   // Dispatch register; vector entries leave through mvu_seq, the rest straight
-  // into the retire table
+  // into the retire table. A compute uop also waits for a clear commit
+  // pointer, because the ready of mvu_seq is a register that does not look at
+  // the uop.
+  logic disp_valid_d, disp_valid_q;
+  logic s3_valid_d, s3_vector_d, hold_fault_d;
+  logic disp_fire;
+
   assign s3_vector = (s3_q.kind == KIND_VECTOR);
   assign s3_open = s3_valid_q && !rt_full && !hold_fault_q && !kill_q;
-  assign disp_valid_o = s3_open && s3_vector;
+  assign disp_valid_o = disp_valid_q;
   assign disp_uop_o = s3_q.uop;
-  assign s3_fire = s3_vector ? (disp_valid_o && disp_ready_i) : s3_open;
+  assign disp_fire = disp_valid_q && disp_ready_i &&
+      (s3_q.uop.unit == UNIT_LSU || !commit_ptr_i.valid);
+  assign s3_fire = s3_vector ? disp_fire : s3_open;
 
   rt_entry_t rt_entry;
   logic rt_retire_valid;
@@ -148,6 +156,7 @@ module mvu_issue
       .push_i        (s3_fire),
       .push_entry_i  (rt_entry),
       .full_o        (rt_full),
+      .full_next_o   (rt_full_next),
       .empty_o       (rt_empty),
       .slot_info_i   (slot_info_i),
       .commit_ptr_i  (commit_ptr_i),
@@ -211,6 +220,23 @@ module mvu_issue
 
   assign kill_done_o = kill_done_q;
 
+  // Next state of the dispatch register and its holds. disp_valid_o leaves
+  // from a register, so it is computed from these.
+  always_comb begin
+    s3_valid_d = s3_valid_q;
+    if (kill_q) begin
+      s3_valid_d = 1'b0;
+    end else if (d2_advance) begin
+      s3_valid_d = 1'b1;
+    end else if (s3_fire) begin
+      s3_valid_d = 1'b0;
+    end
+    s3_vector_d  = d2_advance ? (d2_resolved.kind == KIND_VECTOR) : s3_vector;
+    hold_fault_d = !kill_done_q && (hold_fault_q || fault_seen);
+  end
+
+  assign disp_valid_d = s3_valid_d && s3_vector_d && !rt_full_next && !hold_fault_d && !kill_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       kill_q <= 1'b0;
@@ -224,6 +250,7 @@ module mvu_issue
       run_q <= CSR_RESET;
       d2_valid_q <= 1'b0;
       s3_valid_q <= 1'b0;
+      disp_valid_q <= 1'b0;
       mem_count_q <= '0;
     end else begin
       run_q <= run_d;
@@ -237,15 +264,14 @@ module mvu_issue
       end else if (kill_done_q) begin
         killing_q <= 1'b0;
       end
-      kill_done_q <= killing_q && !kill_done_q && rt_empty && !lsu_kill_busy_i;
+      kill_done_q  <= killing_q && !kill_done_q && rt_empty && !lsu_kill_busy_i;
 
       // Trap hold, released only at kill done
+      hold_fault_q <= hold_fault_d;
       if (kill_done_q) begin
         hold_illegal_q <= 1'b0;
-        hold_fault_q   <= 1'b0;
-      end else begin
-        if (d1_go && d1_dec.kind == KIND_TRAP) hold_illegal_q <= 1'b1;
-        if (fault_seen) hold_fault_q <= 1'b1;
+      end else if (d1_go && d1_dec.kind == KIND_TRAP) begin
+        hold_illegal_q <= 1'b1;
       end
 
       // Fault-only-first wait
@@ -269,13 +295,8 @@ module mvu_issue
       end else if (d2_advance) begin
         d2_valid_q <= 1'b0;
       end
-      if (kill_q) begin
-        s3_valid_q <= 1'b0;
-      end else if (d2_advance) begin
-        s3_valid_q <= 1'b1;
-      end else if (s3_fire) begin
-        s3_valid_q <= 1'b0;
-      end
+      s3_valid_q   <= s3_valid_d;
+      disp_valid_q <= disp_valid_d;
     end
   end
 
@@ -294,6 +315,7 @@ module mvu_issue
   `MVU_ASSERT(NoDecodeInFlush, d1_go |-> !kill_q, clk_i, rst_ni)
   `MVU_ASSERT(DispatchStable, s3_valid_q && !s3_fire && !kill_q |=> $stable(disp_uop_o), clk_i,
               rst_ni)
+  `MVU_ASSERT(DispatchValidOfState, disp_valid_o == (s3_open && s3_vector), clk_i, rst_ni)
   `MVU_ASSERT(DispatchOnlyVector, disp_valid_o |-> s3_q.kind == KIND_VECTOR, clk_i, rst_ni)
   `MVU_ASSERT(DispatchToUnit, disp_valid_o |-> disp_uop_o.unit < UNIT_NONE, clk_i, rst_ni)
   `MVU_ASSERT(MemCountNoUnderflow, mem_out |-> mem_count_q != '0, clk_i, rst_ni)

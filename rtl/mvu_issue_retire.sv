@@ -15,6 +15,7 @@ module mvu_issue_retire
     input  logic                     push_i,
     input  rt_entry_t                push_entry_i,
     output logic                     full_o,
+    output logic                     full_next_o,
     output logic                     empty_o,
     input  slot_info_t               slot_info_i   [NUM_SLOTS],
     input  commit_ptr_t              commit_ptr_i,
@@ -36,7 +37,7 @@ module mvu_issue_retire
   rt_entry_t entries_q[RT_DEPTH];
   logic [PtrW-1:0] head_d, head_q;
   logic [PtrW-1:0] tail_d, tail_q;
-  logic [PtrW-1:0] count;
+  logic [PtrW-1:0] count, count_next;
   logic [RT_DEPTH-1:0] in_use;
   logic block_d, block_q;
   csr_state_t arch_csr_d, arch_csr_q;
@@ -45,6 +46,8 @@ module mvu_issue_retire
   assign count = tail_q - head_q;
   assign empty_o = (count == '0);
   assign full_o = (count == PtrW'(RT_DEPTH));
+  assign count_next = tail_d - head_d;
+  assign full_next_o = (count_next == PtrW'(RT_DEPTH));
   assign arch_csr_o = arch_csr_q;
   assign arch_vxsat_o = arch_vxsat_q;
 

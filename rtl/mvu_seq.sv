@@ -1,10 +1,11 @@
 // Sequencer: the table of eight in-flight slots, the commit pointer and
-// in-order dispatch to the units. A decoded uop takes a free slot in the cycle
-// its unit accepts it, and the slot stays until the instruction has both
-// retired and completed. Compute uops are held while any memory slot has an
-// open pre-pass, so only memory slots can be uncommitted and a kill flushes
-// nothing else. The kill is registered at the port and flushes in the cycle
-// after kill_i. Operand requests are gated by the scoreboard in mvu_seq_sb.
+// in-order dispatch to the units. A decoded uop takes a free slot when the
+// sequencer accepts it, waits in a two-entry dispatch buffer until its unit
+// takes it, and keeps the slot until it has both retired and completed.
+// Compute uops are held while any memory slot has an open pre-pass, so only
+// memory slots can be uncommitted and a kill flushes nothing else. The kill is
+// registered at the port and flushes in the cycle after kill_i. Operand
+// requests are gated by the scoreboard in mvu_seq_sb.
 `include "mvu_assert.svh"
 
 module mvu_seq
@@ -152,7 +153,6 @@ module mvu_seq
   pointer_t pointer_d;
   commit_ptr_t commit_ptr_q;
   slot_mask_t flush_slots_q;
-  logic pointer_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -164,24 +164,14 @@ module mvu_seq
     end
   end
 
-  // Dispatch reads the pointer from the table, not from its register copy, so
-  // that the sequencer's proof, which may start from any table state, needs no
-  // invariant tying the two
-  assign pointer_valid = pointer_of(
-      valid_q, mem_q, prepass_done_q, fault_q, killed_q, moved_q, older_q
-  ).ptr.valid;
   assign commit_ptr_o = commit_ptr_q;
   assign flush_o.valid = kill_q;
   assign flush_o.slots = flush_slots_q;
 
   // Free slot choice
-  logic free_any;
   logic [SLOT_W-1:0] free_first;
-  logic offer_hold_q;
-  logic [SLOT_W-1:0] offer_slot_q;
 
   always_comb begin
-    free_any   = ~&valid_q;
     free_first = '0;
     for (int slot = NUM_SLOTS - 1; slot >= 0; slot--) begin
       if (!valid_q[slot]) begin
@@ -190,30 +180,68 @@ module mvu_seq
     end
   end
 
-  // A uop offered to a unit that is not ready keeps its slot, so the unit sees
-  // a stable payload even when a lower slot frees meanwhile
-  assign disp_slot_o = offer_hold_q ? offer_slot_q : free_first;
+  assign disp_slot_o = free_first;
 
-  // Dispatch
-  logic any_fault;
+  // Accept from mvu_issue. The ready is a register computed from the next
+  // table state, so it cannot look at the uop. A compute uop therefore also
+  // waits for a clear commit pointer, and mvu_issue applies the same rule.
+  logic ready_d, ready_q;
   logic uop_is_mem;
-  logic dispatch_allowed;
   logic disp_fire;
-  logic [NUM_UNITS-1:0] uop_unit;
 
-  assign any_fault = (valid_q & fault_q & ~killed_q) != '0;
   assign uop_is_mem = (disp_uop_i.unit == UNIT_LSU);
-  assign uop_unit = (32'(disp_uop_i.unit) < NUM_UNITS) ? (NUM_UNITS'(1) << disp_uop_i.unit) : '0;
+  assign disp_fire = disp_valid_i && ready_q && (uop_is_mem || !commit_ptr_q.valid);
+  assign disp_ready_o = ready_q;
 
-  assign dispatch_allowed = disp_valid_i && free_any && !kill_q && !any_fault &&
-      (uop_is_mem || !pointer_valid);
+  // Dispatch buffer. The offer entry drives the units from registers. The
+  // skid entry takes the uop accepted while the offer waits for a unit that
+  // refuses, so one uop per cycle still gets through when the units accept.
+  logic offer_valid_d, offer_valid_q;
+  logic [NUM_UNITS-1:0] offer_unit_d, offer_unit_q;
+  disp_t offer_d, offer_q;
+  logic skid_valid_d, skid_valid_q;
+  logic skid_load;
+  disp_t skid_q;
+  disp_t incoming;
+  logic offer_taken;
+  logic offer_stays;
+  logic skid_stays;
+  slot_mask_t flush_set;
 
-  assign unit_disp_valid_o = dispatch_allowed ? uop_unit : '0;
-  assign disp_ready_o = ((unit_disp_valid_o & unit_disp_ready_i) != '0);
-  assign disp_fire = disp_ready_o;
+  assign incoming.slot = disp_slot_o;
+  assign incoming.uop = disp_uop_i;
 
-  assign unit_disp_o.slot = disp_slot_o;
-  assign unit_disp_o.uop = disp_uop_i;
+  assign offer_taken = (offer_unit_q & unit_disp_ready_i) != '0;
+  assign offer_stays = offer_valid_q && !offer_taken && !flush_set[offer_q.slot];
+  assign skid_stays = skid_valid_q && !flush_set[skid_q.slot];
+
+  always_comb begin
+    offer_valid_d = offer_stays || skid_stays || disp_fire;
+    offer_d = offer_q;
+    skid_valid_d = 1'b0;
+    skid_load = 1'b0;
+    if (offer_stays) begin
+      skid_valid_d = skid_stays || disp_fire;
+      skid_load = !skid_stays;
+    end else if (skid_stays) begin
+      offer_d = skid_q;
+      skid_valid_d = disp_fire;
+      skid_load = 1'b1;
+    end else begin
+      offer_d = incoming;
+    end
+  end
+
+  // Nothing is offered in the flush cycle. An entry the flush spares is
+  // offered again in the cycle after it.
+  always_comb begin
+    for (int unit = 0; unit < NUM_UNITS; unit++) begin
+      offer_unit_d[unit] = offer_valid_d && !kill_i && (offer_d.uop.unit == unit_e'(unit));
+    end
+  end
+
+  assign unit_disp_valid_o = offer_unit_q;
+  assign unit_disp_o = offer_q;
 
   // Slot events
   slot_mask_t alloc_set;
@@ -221,7 +249,6 @@ module mvu_seq
   slot_mask_t complete_set;
   slot_mask_t prepass_set;
   slot_mask_t moved_set;
-  slot_mask_t flush_set;
   slot_mask_t release_set;
 
   always_comb begin
@@ -305,8 +332,10 @@ module mvu_seq
 
   assign pointer_d = pointer_of(valid_d, mem_d, prepass_done_d, fault_d, killed_d, moved_d, older_d);
 
-  logic offer_hold_d;
-  assign offer_hold_d = (unit_disp_valid_o != '0) && !disp_fire;
+  // Ready for the next cycle: a free slot, room in the buffer, no flush and no
+  // open fault
+  assign ready_d = !kill_i && !skid_valid_d && !(&valid_d) &&
+      ((valid_d & fault_d & ~killed_d) == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -319,8 +348,10 @@ module mvu_seq
       trim_q <= '0;
       moved_q <= '0;
       killed_q <= '0;
-      offer_hold_q <= 1'b0;
-      offer_slot_q <= '0;
+      ready_q <= 1'b0;
+      offer_valid_q <= 1'b0;
+      offer_unit_q <= '0;
+      skid_valid_q <= 1'b0;
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
         older_q[slot]      <= '0;
         live_older_q[slot] <= '0;
@@ -336,14 +367,22 @@ module mvu_seq
       trim_q <= trim_d;
       moved_q <= moved_d;
       killed_q <= killed_d;
-      offer_hold_q <= offer_hold_d;
-      offer_slot_q <= disp_slot_o;
+      ready_q <= ready_d;
+      offer_valid_q <= offer_valid_d;
+      offer_unit_q <= offer_unit_d;
+      skid_valid_q <= skid_valid_d;
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
         older_q[slot]      <= older_d[slot];
         live_older_q[slot] <= older_d[slot] & valid_d;
         result_q[slot]     <= result_d[slot];
       end
     end
+  end
+
+  // Buffer payloads are data only
+  always_ff @(posedge clk_i) begin
+    if (offer_valid_d && !offer_stays) offer_q <= offer_d;
+    if (skid_load) skid_q <= incoming;
   end
 
   // Table outputs
@@ -413,6 +452,21 @@ module mvu_seq
     end
   end
 
+  logic any_fault;
+  assign any_fault = (valid_q & fault_q & ~killed_q) != '0;
+
+  logic [NUM_UNITS-1:0] offer_expected;
+  always_comb begin
+    offer_expected = '0;
+    for (int unit = 0; unit < NUM_UNITS; unit++) begin
+      offer_expected[unit] = offer_valid_q && !kill_q && (offer_q.uop.unit == unit_e'(unit));
+    end
+  end
+
+  // An offer the unit refuses stays unchanged, except into the flush cycle
+  logic offer_waits;
+  assign offer_waits = unit_disp_valid_o != '0 && !offer_taken && !kill_i;
+
   logic [NUM_WP-1:0] cpl_collision;
   always_comb begin
     cpl_collision = '0;
@@ -440,13 +494,25 @@ module mvu_seq
   `MVU_ASSERT(OneUnitOffered, $onehot0(unit_disp_valid_o), clk_i, rst_ni)
 
   // Dispatch rules
-  `MVU_ASSERT(KnownUnit, disp_valid_i |-> uop_unit != '0, clk_i, rst_ni)
+  `MVU_ASSERT(KnownUnit, disp_valid_i |-> 32'(disp_uop_i.unit) < NUM_UNITS, clk_i, rst_ni)
+  `MVU_ASSERT(ReadyOfTable, ready_q |-> !kill_q && !(&valid_q) && !any_fault, clk_i, rst_ni)
   `MVU_ASSERT(DispatchIntoFreeSlot, disp_fire |-> !valid_q[disp_slot_o], clk_i, rst_ni)
   `MVU_ASSERT(NoDispatchAfterFault, disp_fire |-> !any_fault, clk_i, rst_ni)
-  `MVU_ASSERT(ComputeIsCommitted, disp_fire && !uop_is_mem |-> !pointer_valid, clk_i, rst_ni)
-  `MVU_ASSERT(OfferKeepsSlot,
-              offer_hold_q && unit_disp_valid_o != '0 |-> disp_slot_o == offer_slot_q, clk_i,
-              rst_ni)
+  `MVU_ASSERT(ComputeIsCommitted,
+              disp_fire && !uop_is_mem |-> !pointer_of(
+                  valid_q, mem_q, prepass_done_q, fault_q, killed_q, moved_q, older_q
+              ).ptr.valid, clk_i, rst_ni)
+
+  // Dispatch buffer
+  `MVU_ASSERT(BufferHasRoom, disp_fire |-> !skid_valid_q, clk_i, rst_ni)
+  `MVU_ASSERT(SkidBehindOffer,
+              skid_valid_q |-> offer_valid_q && older_q[skid_q.slot][offer_q.slot], clk_i, rst_ni)
+  `MVU_ASSERT(OfferOfLiveSlot,
+              offer_valid_q |-> valid_q[offer_q.slot] && !complete_q[offer_q.slot], clk_i, rst_ni)
+  `MVU_ASSERT(SkidOfLiveSlot, skid_valid_q |-> valid_q[skid_q.slot] && !complete_q[skid_q.slot],
+              clk_i, rst_ni)
+  `MVU_ASSERT(OfferOfEntry, unit_disp_valid_o == offer_expected, clk_i, rst_ni)
+  `MVU_ASSERT(OfferHeld, offer_waits |=> $stable({unit_disp_valid_o, unit_disp_o}), clk_i, rst_ni)
 
   // Slot events arrive for live slots only
   `MVU_ASSERT(RetireLiveSlot,

@@ -31,6 +31,7 @@ module mvu_seq_check
     input logic                     disp_ready_o,
     input uop_t                     disp_uop_i,
     input logic        [SLOT_W-1:0] disp_slot_o,
+    input commit_ptr_t              commit_ptr_o,
     input logic                     retire_valid_i,
     input logic        [SLOT_W-1:0] retire_slot_i,
     input flush_t                   flush_o,
@@ -60,8 +61,6 @@ module mvu_seq_check
     input logic [ NUM_SLOTS-1:0] fault_q,
     input logic [ NUM_SLOTS-1:0] killed_q,
     input logic [ NUM_SLOTS-1:0] older_q        [NUM_SLOTS],
-    input logic                  offer_hold_q,
-    input logic [    SLOT_W-1:0] offer_slot_q,
     input logic [NUM_GROUPS-1:0] sb_unwritten_q [NUM_SLOTS],
     input logic [NUM_GROUPS-1:0] sb_reading_q   [NUM_SLOTS],
     input logic [NUM_GROUPS-1:0] sb_write_block_q[NUM_SLOTS],
@@ -77,7 +76,9 @@ module mvu_seq_check
   logic disp_fire;
   slot_mask_t alloc, complete, flushed, reported, cleared, faulted;
 
-  assign disp_fire = disp_valid_i && disp_ready_o;
+  // A compute uop is taken only while the commit pointer is clear
+  assign disp_fire = disp_valid_i && disp_ready_o &&
+      (disp_uop_i.unit == UNIT_LSU || !commit_ptr_o.valid);
 
   always_comb begin
     alloc = '0;
@@ -334,7 +335,9 @@ module mvu_seq_check
              (valid_q & mem_q & (complete_q | retired_q) & ~prepass_done_q) == '0, clk_i, rst_ni)
   `SEQ_INVARIANT(FaultReported, 1'b1, (valid_q & fault_q & ~prepass_done_q) == '0, clk_i, rst_ni)
   `SEQ_INVARIANT(FaultsMatch, 1'b1, fault_open_q == (valid_q & mem_q & fault_q & ~killed_q), clk_i, rst_ni)
-  `SEQ_INVARIANT(OfferedSlotFree, offer_hold_q, !valid_q[offer_slot_q], clk_i, rst_ni)
+  `SEQ_INVARIANT(ReadyOfTable, disp_ready_o,
+             !flush_o.valid && !(&valid_q) && (valid_q & fault_q & ~killed_q) == '0, clk_i, rst_ni)
+  `SEQ_INVARIANT(PointerOfOpen, 1'b1, commit_ptr_o.valid == (open != '0), clk_i, rst_ni)
   `SEQ_INVARIANT(UnitsMatch, 1'b1, unit_mismatch == '0, clk_i, rst_ni)
   `SEQ_INVARIANT(FaultBeforeKill, 1'b1, (fault_open_q & seen_kill_q) == '0, clk_i, rst_ni)
   `SEQ_INVARIANT(KillsMatch, 1'b1, ((seen_kill_q ^ killed_q) & live_q) == '0, clk_i, rst_ni)

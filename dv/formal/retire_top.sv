@@ -22,7 +22,7 @@ module retire_top
     if (!started_q) start_in_reset: assume (!rst_ni);
   end
 
-  logic full, empty, resp_valid, retire_valid, arch_vxsat, fault_seen;
+  logic full, full_next, empty, resp_valid, retire_valid, arch_vxsat, fault_seen;
   resp_t resp;
   logic [SLOT_W-1:0] retire_slot;
   csr_state_t arch_csr;
@@ -33,6 +33,7 @@ module retire_top
       .push_i        (push),
       .push_entry_i  (push_entry),
       .full_o        (full),
+      .full_next_o   (full_next),
       .empty_o       (empty),
       .slot_info_i   (slot_info),
       .commit_ptr_i  (commit_ptr),

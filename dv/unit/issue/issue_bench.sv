@@ -172,22 +172,22 @@ module issue_bench
     end
   end
 
-  logic free_found, any_fault, older_uncleared;
+  // The sequencer's ready does not look at the uop, and a compute uop is taken
+  // only while the commit pointer is clear
+  logic free_found, any_fault, disp_fire;
   always_comb begin
     free_found = 1'b0;
     disp_slot = '0;
     any_fault = 1'b0;
-    older_uncleared = 1'b0;
     for (int slot = NUM_SLOTS - 1; slot >= 0; slot--) begin
       if (!s_valid[slot]) begin
         free_found = 1'b1;
         disp_slot  = SLOT_W'(slot);
       end
       if (s_valid[slot] && s_fault[slot]) any_fault = 1'b1;
-      if (s_valid[slot] && s_mem[slot] && !s_pp_done[slot]) older_uncleared = 1'b1;
     end
-    disp_ready = disp_gate && free_found && !any_fault &&
-        (disp_uop.unit == UNIT_LSU || !older_uncleared);
+    disp_ready = disp_gate && free_found && !any_fault;
+    disp_fire = disp_valid && disp_ready && (disp_uop.unit == UNIT_LSU || !commit_ptr.valid);
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -240,7 +240,7 @@ module issue_bench
           end
         end
         behaviors.delete();
-      end else if (disp_valid && disp_ready) begin
+      end else if (disp_fire) begin
         behavior_t b;
         b = (behaviors.size() != 0) ? behaviors.pop_front() : default_behavior();
         s_valid[disp_slot] <= 1'b1;
@@ -260,7 +260,7 @@ module issue_bench
         dispatch_count <= dispatch_count + 1;
         uops.push_back(disp_uop);
       end
-      if (disp_valid && disp_ready && kill_q) fail("dispatch in the flush cycle");
+      if (disp_fire && kill_q) fail("dispatch in the flush cycle");
     end
   end
 
@@ -285,8 +285,7 @@ module issue_bench
         );
       if (resp_valid && resp_ready)
         $display("%0d resp tag %0d trap %0d", cycle, resp.tag, resp.trap);
-      if (disp_valid && disp_ready)
-        $display("%0d disp slot %0d unit %0d", cycle, disp_slot, disp_uop.unit);
+      if (disp_fire) $display("%0d disp slot %0d unit %0d", cycle, disp_slot, disp_uop.unit);
       if (kill)
         $display(
             "%0d kill ptr v%0d s%0d c%0d",

@@ -278,6 +278,10 @@ module tb_seq;
 
     insn_c backlog[$];
     insn_c presented;
+    // Uops that hold a slot and wait in the sequencer's dispatch buffer
+    insn_c buffered[$];
+    bit accept_now = 0;
+    bit first_after_reset = 0;
     insn_c by_id[int];
     insn_c live[$];
     insn_c slot_owner[NUM_SLOTS];
@@ -931,6 +935,7 @@ module tb_seq;
     // ------------------------------------------------------------------
     function automatic void check_outputs();
       logic [NUM_UNITS-1:0] expect_offer = '0;
+      bit expect_ready;
       int live_count = live.size();
 
       // Commit pointer and flush
@@ -950,21 +955,27 @@ module tb_seq;
         fail($sformatf("flush slots %b, model %b", flush.slots, flush_expect));
       end
 
-      // Dispatch
+      // Dispatch. The sequencer takes a uop while it has a free slot, room in
+      // its two-entry buffer, no flush and no open fault, and a compute uop
+      // only behind a clear pointer. The buffer head is offered to its unit,
+      // except in the flush cycle.
       if (live_count == NUM_SLOTS) stat_full++;
-      if (presented != null && live_count < NUM_SLOTS && !kill && !model_any_fault() &&
-          (presented.mem || !model_ptr_valid)) begin
-        expect_offer[presented.unit] = 1'b1;
+      expect_ready = live_count < NUM_SLOTS && buffered.size() < 2 && !kill && !model_any_fault() &&
+          !first_after_reset;
+      if (disp_ready !== expect_ready) begin
+        fail($sformatf("dispatch ready %0d, model %0d", disp_ready, expect_ready));
       end
+      accept_now = presented != null && expect_ready && (presented.mem || !model_ptr_valid);
+      if (accept_now && slot_owner[disp_slot] != null) begin
+        fail($sformatf("slot %0d taken while in use", disp_slot));
+      end
+      if (buffered.size() > 0 && !kill) expect_offer[buffered[0].unit] = 1'b1;
       if (unit_disp_valid !== expect_offer) begin
         fail($sformatf("unit dispatch valid %b, model %b", unit_disp_valid, expect_offer));
       end
-      if (disp_ready !== ((expect_offer & unit_disp_ready) != '0)) fail("dispatch ready differs");
       if (expect_offer != '0) begin
-        if (unit_disp.uop !== presented.uop) fail("unit dispatch payload differs from the uop");
-        if (unit_disp.slot !== disp_slot) fail("unit dispatch slot differs from disp_slot");
-        if (slot_owner[disp_slot] != null)
-          fail($sformatf("slot %0d offered while in use", disp_slot));
+        if (unit_disp.uop !== buffered[0].uop) fail("unit dispatch payload differs from the uop");
+        if (int'(unit_disp.slot) != buffered[0].slot) fail("unit dispatch slot differs");
       end
 
       // Operand requests
@@ -1116,6 +1127,9 @@ module tb_seq;
     function automatic void flush_insn(insn_c insn);
       insn.flushed = 1'b1;
       slot_owner[insn.slot] = null;
+      for (int position = buffered.size() - 1; position >= 0; position--) begin
+        if (buffered[position] == insn) buffered.delete(position);
+      end
       for (int index = 0; index < NUM_RQ; index++) begin
         for (int position = channel[index].size() - 1; position >= 0; position--) begin
           if (channel[index][position].insn == insn) channel[index].delete(position);
@@ -1141,14 +1155,20 @@ module tb_seq;
       end
     endfunction
 
+    // The sequencer takes the uop into a slot, and its unit takes it from the
+    // dispatch buffer later
     function automatic void dispatch(insn_c insn, int slot);
       insn.slot = slot;
       insn.dispatched = 1'b1;
       slot_owner[slot] = insn;
       live.push_back(insn);
+      buffered.push_back(insn);
       dispatch_at[insn.id] = cycle;
       dispatch_count++;
       insn.steps_left = insn.steps.size();
+    endfunction
+
+    function automatic void unit_takes(insn_c insn);
       foreach (insn.steps[index]) channel[insn.steps[index].rq].push_back(insn.steps[index]);
       if (insn.mem) begin
         pp_queue.push_back(insn);
@@ -1342,8 +1362,12 @@ module tb_seq;
         progress = 1'b1;
       end
 
-      // Dispatch
-      if (disp_ready) begin
+      // Dispatch into a slot, and from the buffer to a unit
+      if ((unit_disp_valid & unit_disp_ready) != '0) begin
+        unit_takes(buffered.pop_front());
+        progress = 1'b1;
+      end
+      if (accept_now) begin
         if (fault_before) dispatches_in_fault++;
         dispatch(presented, int'(disp_slot));
         presented = null;
@@ -1351,11 +1375,12 @@ module tb_seq;
       end
 
       update_prepass_timer();
+      first_after_reset = 1'b0;
       if (progress) last_progress = cycle;
     endfunction
 
     function automatic bit drained();
-      return presented == null && backlog.size() == 0 && live.size() == 0 &&
+      return presented == null && backlog.size() == 0 && live.size() == 0 && buffered.size() == 0 &&
           (!random_program || generated >= num_insns);
     endfunction
 
@@ -1363,6 +1388,9 @@ module tb_seq;
     function automatic void reset_model();
       backlog.delete();
       presented = null;
+      buffered.delete();
+      accept_now = 1'b0;
+      first_after_reset = 1'b1;
       live.delete();
       pp_queue.delete();
       moved_queue.delete();
@@ -1508,6 +1536,10 @@ module tb_seq;
       end
       if (presented != null)
         $display("  presented %0d %s unit %0d", presented.id, presented.name, presented.unit);
+      foreach (buffered[index]) begin
+        $display("  buffered %0d %s unit %0d slot %0d", buffered[index].id, buffered[index].name,
+                 buffered[index].unit, buffered[index].slot);
+      end
       $display("  pointer %0d trap_pending %0d kill_at %0d", model_ptr_valid ? model_ptr.id : -1,
                trap_pending, kill_at);
     endfunction
@@ -1971,7 +2003,9 @@ module tb_seq;
         measured, worst);
   endtask
 
-  // Random hazard streams with a reset in the middle and an access right after it
+  // Random hazard streams with a reset in the middle and an access right after
+  // it. The dispatch ready is a register that rises in the first cycle after
+  // the release, so the uop is taken in the second and offered in the third.
   task automatic test_reset_mid();
     insn_c first;
     m.num_insns = 150;
@@ -1982,7 +2016,10 @@ module tb_seq;
     m.presented = first;
     m.p_unit_ready = 100;
     step_cycle();
-    if (!first.dispatched) m.fail("uop not taken in the first cycle after reset");
+    step_cycle();
+    if (!first.dispatched) m.fail("uop not taken in the second cycle after reset");
+    step_cycle();
+    if (unit_disp_valid[UNIT_IALU] !== 1'b1) m.fail("uop not offered in the third cycle after reset");
     m.p_unit_ready = 80;
     run_until_drained();
   endtask
