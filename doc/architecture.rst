@@ -347,7 +347,9 @@ dispatch buffer in ``mvu_seq``, whose slot is already allocated. The second
 entry takes the next uop while a unit refuses the front one, so one uop per
 cycle reaches the units whenever they accept. Nothing is offered in the flush
 cycle. An entry that the flush spares is offered again in the cycle after
-it, and one that it flushes is dropped. For example a ``vfmacc.vv`` taken
+it, and one that it flushes is dropped. A memory uop is not offered while a
+pre-pass fault is open, because ``mvu_lsu_addr`` has already dropped every
+instruction younger than the fault, and the kill that follows flushes it. For example a ``vfmacc.vv`` taken
 from ``mvu_issue`` in cycle t is offered to ``mvu_fma`` in cycle t + 1, and
 the next uop, taken in t + 1, follows in t + 2.
 
@@ -1337,9 +1339,9 @@ channel goes to several units, the deepest is given.
    * - ``disp_valid``
      - issue
      - seq
-     - 14
-     - 28
-     - neither
+     - 0
+     - 21
+     - issue
    * - ``disp_uop``
      - issue
      - seq, units
@@ -1349,9 +1351,9 @@ channel goes to several units, the deepest is given.
    * - ``disp_ready``
      - seq
      - issue
-     - 12
-     - 18
-     - neither
+     - 0
+     - 19
+     - seq
    * - ``disp_slot``
      - seq
      - issue
@@ -1391,15 +1393,15 @@ channel goes to several units, the deepest is given.
    * - ``unit_disp_valid``
      - seq
      - units
-     - 8
+     - 0
      - 14
-     - neither
+     - seq
    * - ``unit_disp.slot``
      - seq
      - units
-     - 8
+     - 0
      - 4
-     - lsu_addr only
+     - seq
    * - ``unit_disp_ready``
      - ialu, imul, fma, fdiv
      - seq

@@ -390,7 +390,9 @@ seconds for 16 (not run again since).
        or flushed. No compute uop is dispatched and no compute request with
        a destination is passed while an older memory slot's pre-pass is
        open or faulted. The model's invariants are proved first, and the
-       claims are then proved with those invariants assumed.
+       claims are then proved with those invariants assumed. The dispatch
+       buffer, which carries a uop from its new slot to its unit, is not
+       part of the proof and is checked by assertions in simulation.
      - 4 slots and 16 groups, and the shipped 8 slots and 64 groups with
        ``FORMAL_FULL=1``
      - k-induction, 1

@@ -233,10 +233,17 @@ module mvu_seq
   end
 
   // Nothing is offered in the flush cycle. An entry the flush spares is
-  // offered again in the cycle after it.
+  // offered again in the cycle after it. A memory uop is also held while a
+  // pre-pass fault is open, because mvu_lsu_addr has already dropped every
+  // instruction younger than the fault, and the kill that follows flushes it.
+  logic fault_next;
+
+  assign fault_next = (valid_d & fault_d & ~killed_d) != '0;
+
   always_comb begin
     for (int unit = 0; unit < NUM_UNITS; unit++) begin
-      offer_unit_d[unit] = offer_valid_d && !kill_i && (offer_d.uop.unit == unit_e'(unit));
+      offer_unit_d[unit] = offer_valid_d && !kill_i && (offer_d.uop.unit == unit_e'(unit)) &&
+          !(fault_next && unit_e'(unit) == UNIT_LSU);
     end
   end
 
@@ -334,8 +341,7 @@ module mvu_seq
 
   // Ready for the next cycle: a free slot, room in the buffer, no flush and no
   // open fault
-  assign ready_d = !kill_i && !skid_valid_d && !(&valid_d) &&
-      ((valid_d & fault_d & ~killed_d) == '0);
+  assign ready_d = !kill_i && !skid_valid_d && !(&valid_d) && !fault_next;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -459,7 +465,8 @@ module mvu_seq
   always_comb begin
     offer_expected = '0;
     for (int unit = 0; unit < NUM_UNITS; unit++) begin
-      offer_expected[unit] = offer_valid_q && !kill_q && (offer_q.uop.unit == unit_e'(unit));
+      offer_expected[unit] = offer_valid_q && !kill_q && (offer_q.uop.unit == unit_e'(unit)) &&
+          !(any_fault && unit_e'(unit) == UNIT_LSU);
     end
   end
 

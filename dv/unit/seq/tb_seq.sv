@@ -958,7 +958,7 @@ module tb_seq;
       // Dispatch. The sequencer takes a uop while it has a free slot, room in
       // its two-entry buffer, no flush and no open fault, and a compute uop
       // only behind a clear pointer. The buffer head is offered to its unit,
-      // except in the flush cycle.
+      // except in the flush cycle and, for a memory uop, while a fault is open.
       if (live_count == NUM_SLOTS) stat_full++;
       expect_ready = live_count < NUM_SLOTS && buffered.size() < 2 && !kill && !model_any_fault() &&
           !first_after_reset;
@@ -969,7 +969,9 @@ module tb_seq;
       if (accept_now && slot_owner[disp_slot] != null) begin
         fail($sformatf("slot %0d taken while in use", disp_slot));
       end
-      if (buffered.size() > 0 && !kill) expect_offer[buffered[0].unit] = 1'b1;
+      if (buffered.size() > 0 && !kill && !(buffered[0].mem && model_any_fault())) begin
+        expect_offer[buffered[0].unit] = 1'b1;
+      end
       if (unit_disp_valid !== expect_offer) begin
         fail($sformatf("unit dispatch valid %b, model %b", unit_disp_valid, expect_offer));
       end
