@@ -470,9 +470,11 @@ module mvu_seq
     end
   end
 
-  // An offer the unit refuses stays unchanged, except into the flush cycle
+  // An offer the unit refuses stays unchanged, except into the flush cycle and
+  // a memory offer when a fault opens
   logic offer_waits;
-  assign offer_waits = unit_disp_valid_o != '0 && !offer_taken && !kill_i;
+  assign offer_waits = unit_disp_valid_o != '0 && !offer_taken && !kill_i &&
+      !(fault_next && unit_disp_valid_o[UNIT_LSU]);
 
   logic [NUM_WP-1:0] cpl_collision;
   always_comb begin
