@@ -310,44 +310,70 @@ module mvu_ialu
 
   // Execute stage
 
-  logic                   e_valid_q;
-  logic [     SLOT_W-1:0] e_slot_q;
-  logic [      StepW-1:0] e_step_q;
-  logic                   e_final_q;
-  logic                   e_dst_last_q;
-  logic [    GROUP_W-1:0] e_a_q;
-  logic [    GROUP_W-1:0] e_b_q;
-  logic [MASK_STEP_W-1:0] e_mask_q;
-  logic                   e_fixed;
-  logic                   e_to_f;
-  logic                   e_to_w;
-  logic                   f_valid_q;
-  logic                   f_free;
-  logic                   w_free;
+  logic                    e_valid_q;
+  logic  [     SLOT_W-1:0] e_slot_q;
+  logic  [      StepW-1:0] e_step_q;
+  logic                    e_final_q;
+  logic                    e_dst_last_q;
+  logic  [    GROUP_W-1:0] e_a_q;
+  logic  [    GROUP_W-1:0] e_b_q;
+  logic  [MASK_STEP_W-1:0] e_mask_q;
+  logic                    e_fixed;
+  logic                    e_to_f;
+  logic                    e_to_w;
+  logic                    f_valid_q;
+  logic                    f_free;
+  logic                    w_free;
+  logic                    e_free;
+  logic                    skid_valid_q;
+  opnd_t                   skid_q;
+  logic                    in_valid;
+  opnd_t                   in_opnd;
 
   // A fixed-point step moves to the rounding stage, any other step straight
   // to the write stage once nothing older is left in the rounding stage
   assign e_to_f = e_valid_q && e_fixed && f_free;
   assign e_to_w = e_valid_q && !e_fixed && !f_valid_q && w_free;
-  assign opnd_ready_o = !e_valid_q || e_to_f || e_to_w;
+  assign e_free = !e_valid_q || e_to_f || e_to_w;
+
+  // The operand ready comes straight from the skid register, because the
+  // stall behind it reaches back from the register file's write ready. An
+  // operand that arrives while the execute stage is held waits in the skid.
+  assign opnd_ready_o = !skid_valid_q;
+  assign in_valid = skid_valid_q || opnd_valid_i;
+  assign in_opnd = skid_valid_q ? skid_q : opnd_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      e_valid_q <= 1'b0;
-    end else if (opnd_ready_o) begin
-      e_valid_q <= opnd_valid_i;
+      skid_valid_q <= 1'b0;
+    end else begin
+      skid_valid_q <= in_valid && !e_free;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (opnd_valid_i && opnd_ready_o) begin
-      e_slot_q <= opnd_i.slot;
-      e_step_q <= opnd_i.ctx[StepW-1:0];
-      e_final_q <= opnd_i.ctx[CtxFinal];
-      e_dst_last_q <= opnd_i.ctx[CtxDstLast];
-      e_a_q <= opnd_i.a;
-      e_b_q <= opnd_i.b;
-      e_mask_q <= opnd_i.mask;
+      skid_q <= opnd_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      e_valid_q <= 1'b0;
+    end else if (e_free) begin
+      e_valid_q <= in_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_valid && e_free) begin
+      e_slot_q <= in_opnd.slot;
+      e_step_q <= in_opnd.ctx[StepW-1:0];
+      e_final_q <= in_opnd.ctx[CtxFinal];
+      e_dst_last_q <= in_opnd.ctx[CtxDstLast];
+      e_a_q <= in_opnd.a;
+      e_b_q <= in_opnd.b;
+      e_mask_q <= in_opnd.mask;
     end
   end
 
@@ -661,7 +687,8 @@ module mvu_ialu
   assign unused_fields = ^{head, exec, late, out, disp_uop.unit, disp_uop.lmul, disp_uop.eew_d, disp_uop.eew_a,
                            disp_uop.mask_dst, disp_uop.vta, disp_uop.vma, disp_uop.rs2,
                            disp_uop.frm, disp_uop.mem, disp_uop.rd_groups,
-                           disp_uop.wr_groups, opnd_i.c, opnd_i.ctx[CTX_W-1:CtxDstLast+1]};
+                           disp_uop.wr_groups, in_opnd.c,
+                           in_opnd.ctx[CTX_W-1:CtxDstLast+1]};
 
   // Checks
 
@@ -693,6 +720,7 @@ module mvu_ialu
   `MVU_ASSERT_STABLE(WrStable, wr_valid_o, wr_ready_i, wr_o, clk_i, rst_ni)
   `MVU_ASSERT(RqSlotBusy, rq_valid_o |-> busy_q[rq_o.slot], clk_i, rst_ni)
   `MVU_ASSERT(OpndSlotBusy, opnd_valid_i |-> busy_q[opnd_i.slot], clk_i, rst_ni)
+  `MVU_ASSERT(SkidOnlyWhenHeld, skid_valid_q |-> e_valid_q, clk_i, rst_ni)
   `MVU_ASSERT(WrSlotBusy, wr_valid_o |-> busy_q[wr_o.slot], clk_i, rst_ni)
   `MVU_ASSERT(CplSlotBusy, cpl_valid_o |-> busy_q[cpl_o.slot], clk_i, rst_ni)
   `MVU_ASSERT(OrderWithinBusy, 32'(order_count) <= $countones(busy_q), clk_i, rst_ni)
