@@ -369,7 +369,6 @@ module mvu_fdiv
   assign s0_move = s0_valid_q && s1_free && (!s0_is_div || (iter_started_q && iter_done));
   assign s0_free = !s0_valid_q || s0_move;
   assign iter_start = s0_valid_q && s0_is_div && !iter_started_q;
-  assign opnd_ready_o = s0_free;
 
   // Capture stage
 
@@ -383,6 +382,32 @@ module mvu_fdiv
   cfg_t                     s0_cfg_q;
   entry_t                   exec0;
   entry_t                   capture;
+  logic                     skid_valid_q;
+  opnd_t                    skid_q;
+  logic                     in_valid;
+  opnd_t                    in_opnd;
+
+  // The operand ready comes straight from the skid register, because the
+  // stall behind it reaches back from the register file's write ready and
+  // the lane iterators. An operand that arrives while the capture stage is
+  // held waits in the skid.
+  assign opnd_ready_o = !skid_valid_q;
+  assign in_valid = skid_valid_q || opnd_valid_i;
+  assign in_opnd = skid_valid_q ? skid_q : opnd_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skid_valid_q <= 1'b0;
+    end else begin
+      skid_valid_q <= in_valid && !s0_free;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (opnd_valid_i && opnd_ready_o) begin
+      skid_q <= opnd_i;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -390,7 +415,7 @@ module mvu_fdiv
       iter_started_q <= 1'b0;
     end else begin
       if (s0_free) begin
-        s0_valid_q <= opnd_valid_i;
+        s0_valid_q <= in_valid;
       end
       if (s0_move) begin
         iter_started_q <= 1'b0;
@@ -402,18 +427,18 @@ module mvu_fdiv
 
   // The scalar and the configuration are taken at capture, which keeps the
   // slot table read off the paths into the lanes
-  assign capture = table_q[opnd_i.slot];
+  assign capture = table_q[in_opnd.slot];
 
   always_ff @(posedge clk_i) begin
-    if (opnd_valid_i && opnd_ready_o) begin
-      s0_slot_q <= opnd_i.slot;
+    if (in_valid && s0_free) begin
+      s0_slot_q <= in_opnd.slot;
       s0_cfg_q <= capture.cfg;
-      s0_step_q <= opnd_i.ctx[StepW-1:0];
-      s0_final_q <= opnd_i.ctx[CtxFinal];
-      s0_dst_last_q <= opnd_i.ctx[CtxDstLast];
-      s0_a_q <= capture.scalar_a ? {NUM_LANES{capture.scalar}} : opnd_i.a;
-      s0_b_q <= opnd_i.b;
-      s0_mask_q <= opnd_i.mask;
+      s0_step_q <= in_opnd.ctx[StepW-1:0];
+      s0_final_q <= in_opnd.ctx[CtxFinal];
+      s0_dst_last_q <= in_opnd.ctx[CtxDstLast];
+      s0_a_q <= capture.scalar_a ? {NUM_LANES{capture.scalar}} : in_opnd.a;
+      s0_b_q <= in_opnd.b;
+      s0_mask_q <= in_opnd.mask;
     end
   end
 
@@ -708,7 +733,7 @@ module mvu_fdiv
                            disp_uop.lmul, disp_uop.eew_d, disp_uop.eew_a, disp_uop.eew_b,
                            disp_uop.mask_dst, disp_uop.vta, disp_uop.vma, disp_uop.rs2,
                            disp_uop.vxrm, disp_uop.mem, disp_uop.rd_groups, disp_uop.wr_groups,
-                           disp_uop.vstart, opnd_i.c, opnd_i.ctx[CTX_W-1:CtxDstLast+1],
+                           disp_uop.vstart, in_opnd.c, in_opnd.ctx[CTX_W-1:CtxDstLast+1],
                            s0_mask_q[MASK_STEP_W-1:MaxElems]};
 
   // Checks
@@ -737,6 +762,7 @@ module mvu_fdiv
   `MVU_ASSERT_STABLE(WrStable, wr_valid_o, wr_ready_i, wr_o, clk_i, rst_ni)
   `MVU_ASSERT(RqSlotBusy, rq_valid_o |-> busy_q[rq_o.slot], clk_i, rst_ni)
   `MVU_ASSERT(OpndSlotBusy, opnd_valid_i |-> busy_q[opnd_i.slot], clk_i, rst_ni)
+  `MVU_ASSERT(SkidOnlyWhenHeld, skid_valid_q |-> s0_valid_q, clk_i, rst_ni)
   `MVU_ASSERT(WrSlotBusy, wr_valid_o |-> busy_q[wr_o.slot], clk_i, rst_ni)
   `MVU_ASSERT(CplSlotBusy, cpl_valid_o |-> busy_q[cpl_o.slot], clk_i, rst_ni)
   `MVU_ASSERT(OrderWithinBusy, 32'(order_count) <= $countones(busy_q), clk_i, rst_ni)
