@@ -39,11 +39,13 @@ module mvu_imul
   output cpl_t cpl_o
 );
 
-  // Four places cover the operand stage, the two pipeline stages and the
-  // buffer head. A credit freed by a write is spent in the same cycle, which
-  // keeps one step per cycle when the register file takes every write.
+  // A step holds a credit from its operands to its write. The operand ready
+  // is a register, so a credit that a write returns is spent a cycle later,
+  // and five credits keep one step per cycle when the register file takes
+  // every write. The write register and the queue behind it hold all five.
   localparam int unsigned WbDepth = 4;
-  localparam int unsigned CreditW = $clog2(WbDepth + 1);
+  localparam int unsigned Credits = WbDepth + 1;
+  localparam int unsigned CreditW = $clog2(Credits + 1);
   localparam int unsigned StepW = 5;
   localparam int unsigned ElemLogMax = $clog2(MAX_GROUP_ELEMS);
   localparam int unsigned ElemCountW = ElemLogMax + 1;
@@ -88,7 +90,6 @@ module mvu_imul
 
   typedef struct packed {
     wr_req_t req;
-    logic    write;
     logic    final_step;
     logic    sat;
   } wb_entry_t;
@@ -327,7 +328,12 @@ module mvu_imul
 
   logic                     credit_pop;
   logic   [    CreditW-1:0] credits_q;
+  logic   [    CreditW-1:0] credits_d;
+  logic                     opnd_ready_q;
+  logic                     opnd_ready_d;
   logic                     opnd_fire;
+  logic                     r0_valid_d;
+  logic   [     SLOT_W-1:0] r0_slot_d;
   logic                     r0_valid_q;
   logic   [     SLOT_W-1:0] r0_slot_q;
   logic   [      StepW-1:0] r0_step_q;
@@ -340,24 +346,34 @@ module mvu_imul
   logic                     r0_leave;
   logic                     div_busy;
   logic                     div_done;
+  logic                     div_done_next;
   logic   [    GROUP_W-1:0] div_result;
 
   assign r0 = table_q[r0_slot_q];
   assign r0_leave = r0_valid_q && (!r0.divide || div_done);
-  assign opnd_ready_o = ((credits_q != '0) || credit_pop) && (!r0_valid_q || r0_leave);
-  assign opnd_fire = opnd_valid_i && opnd_ready_o;
+  assign opnd_fire = opnd_valid_i && opnd_ready_q;
+  assign opnd_ready_o = opnd_ready_q;
+
+  // Next cycle's ready, so that the port comes from a register. The operand
+  // stage can take a step when it will be empty, hold a multiply, which
+  // always moves on, or hold a divide that the divider finishes then.
+  always_comb begin
+    r0_valid_d = opnd_fire || (r0_valid_q && !r0_leave);
+    r0_slot_d = opnd_fire ? opnd_i.slot : r0_slot_q;
+    credits_d = credits_q - CreditW'(opnd_fire) + CreditW'(credit_pop);
+    opnd_ready_d = (credits_d != '0) &&
+        (!r0_valid_d || !table_q[r0_slot_d].divide || div_done_next);
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       r0_valid_q <= 1'b0;
-      credits_q  <= CreditW'(WbDepth);
+      credits_q <= CreditW'(Credits);
+      opnd_ready_q <= 1'b1;
     end else begin
-      if (opnd_fire) begin
-        r0_valid_q <= 1'b1;
-      end else if (r0_leave) begin
-        r0_valid_q <= 1'b0;
-      end
-      credits_q <= credits_q - CreditW'(opnd_fire) + CreditW'(credit_pop);
+      r0_valid_q <= r0_valid_d;
+      credits_q <= credits_d;
+      opnd_ready_q <= opnd_ready_d;
     end
   end
 
@@ -497,17 +513,23 @@ module mvu_imul
       .divisor_i  (r0_a),
       .busy_o     (div_busy),
       .done_o     (div_done),
+      .done_next_o(div_done_next),
       .result_o   (div_result)
   );
 
-  // Write-back buffer
+  // Write-back queue and write register
   wb_entry_t                         wb_push;
   logic                              wb_push_valid;
   logic                              wb_push_ready;
+  logic                              wb_queue_push;
   wb_entry_t                         wb_head;
   logic                              wb_head_valid;
+  logic                              wb_head_pop;
   logic                              wb_pop;
   logic      [$clog2(WbDepth+1)-1:0] wb_count;
+  logic                              wr_valid_q;
+  wb_entry_t                         wr_entry_q;
+  logic                              wr_free;
 
   always_comb begin
     logic [MASK_STEP_W-1:0] elem_sat;
@@ -522,6 +544,9 @@ module mvu_imul
       endcase
     end
 
+    // Every step writes a whole group and carries last, so a step with no
+    // active element goes out too, as a write with every enable off. The
+    // scoreboard marks a group written only on a write with last set.
     wb_push = '0;
     wb_push.req.kind = WR_FULL;
     wb_push.req.last = 1'b1;
@@ -541,13 +566,15 @@ module mvu_imul
       wb_push.final_step = p2_final_q;
       wb_push.sat = |(elem_sat & p2_active_q);
     end
-    // A step with no active element still goes out when it carries last,
-    // with every enable off, because the scoreboard marks a group written
-    // only on a write with last set
-    wb_push.write = (wb_push.req.be != '0) || wb_push.req.last;
   end
 
   assign wb_push_valid = p2_valid_q || div_done;
+
+  // A step goes straight to a free write register when the queue is empty,
+  // so the register adds no cycle to a write
+  assign wr_free = !wr_valid_q || wr_ready_i;
+  assign wb_head_pop = wr_free && wb_head_valid;
+  assign wb_queue_push = wb_push_valid && !(wr_free && !wb_head_valid);
 
   mvu_fifo #(
       .DEPTH (WbDepth),
@@ -556,22 +583,34 @@ module mvu_imul
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (1'b0),
-      .push_valid_i(wb_push_valid),
+      .push_valid_i(wb_queue_push),
       .push_ready_o(wb_push_ready),
       .push_data_i (wb_push),
       .pop_valid_o (wb_head_valid),
-      .pop_ready_i (!wb_head.write || wr_ready_i),
+      .pop_ready_i (wb_head_pop),
       .pop_data_o  (wb_head),
       .count_o     (wb_count)
   );
 
-  // A step with no active element leaves the buffer without a write, so
-  // completion always follows the last step in order
-  assign wb_pop = wb_head_valid && (!wb_head.write || wr_ready_i);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_valid_q <= 1'b0;
+    end else if (wr_free) begin
+      wr_valid_q <= wb_head_valid || wb_push_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wr_free && (wb_head_valid || wb_push_valid)) begin
+      wr_entry_q <= wb_head_valid ? wb_head : wb_push;
+    end
+  end
+
+  assign wb_pop = wr_valid_q && wr_ready_i;
   assign credit_pop = wb_pop;
-  assign write_completes = wb_pop && wb_head.final_step;
-  assign wr_valid_o = wb_head_valid && wb_head.write;
-  assign wr_o = wb_head.req;
+  assign write_completes = wb_pop && wr_entry_q.final_step;
+  assign wr_valid_o = wr_valid_q;
+  assign wr_o = wr_entry_q.req;
 
   // Completion
   logic sat_run_q;
@@ -583,7 +622,7 @@ module mvu_imul
     if (!rst_ni) begin
       sat_run_q <= 1'b0;
     end else if (wb_pop) begin
-      sat_run_q <= !wb_head.final_step && (sat_run_q || wb_head.sat);
+      sat_run_q <= !wr_entry_q.final_step && (sat_run_q || wr_entry_q.sat);
     end
   end
 
@@ -595,8 +634,8 @@ module mvu_imul
     end else begin
       cpl_valid_q <= write_completes || empty_retire;
       if (write_completes) begin
-        cpl_slot_q  <= wb_head.req.slot;
-        cpl_vxsat_q <= sat_run_q || wb_head.sat;
+        cpl_slot_q  <= wr_entry_q.req.slot;
+        cpl_vxsat_q <= sat_run_q || wr_entry_q.sat;
       end else if (empty_retire) begin
         cpl_slot_q  <= order_slot;
         cpl_vxsat_q <= 1'b0;
@@ -666,8 +705,10 @@ module mvu_imul
   `MVU_ASSERT(OrderNeverFull, disp_valid_i |-> order_push_ready, clk_i, rst_ni)
   `MVU_ASSERT(WriteHasEnables, wr_valid_o |-> wr_o.be != '0 || wr_o.last, clk_i, rst_ni)
   `MVU_ASSERT(StepInRange, order_valid && !head.empty |-> step <= head.final_step, clk_i, rst_ni)
-  `MVU_ASSERT(CreditsInRange, credits_q <= CreditW'(WbDepth), clk_i, rst_ni)
-  `MVU_ASSERT(BufferHasRoom, wb_push_valid |-> wb_push_ready, clk_i, rst_ni)
+  `MVU_ASSERT(CreditsInRange, credits_q <= CreditW'(Credits), clk_i, rst_ni)
+  `MVU_ASSERT(BufferHasRoom, wb_queue_push |-> wb_push_ready, clk_i, rst_ni)
+  `MVU_ASSERT(ReadyFromState, opnd_ready_o == ((credits_q != '0) && (!r0_valid_q || r0_leave)),
+              clk_i, rst_ni)
   `MVU_ASSERT(DividerAlone, div_done |-> !p2_valid_q && !p1_valid_q, clk_i, rst_ni)
   `MVU_ASSERT(DivideHoldsOperands, r0_valid_q && r0.divide && !div_done |=> r0_valid_q && $stable
                                    (r0_slot_q) && $stable(r0_a_q) && $stable(r0_b_q), clk_i, rst_ni)

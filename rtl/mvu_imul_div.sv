@@ -21,6 +21,7 @@ module mvu_imul_div
   input  logic  [GROUP_W-1:0] divisor_i,
   output logic                busy_o,
   output logic                done_o,
+  output logic                done_next_o,
   output logic  [GROUP_W-1:0] result_o
 );
 
@@ -119,6 +120,7 @@ module mvu_imul_div
 
   assign busy_o = (state_q != DIV_IDLE);
   assign done_o = (state_q == DIV_DONE);
+  assign done_next_o = (state_d == DIV_DONE);
 
   // Lane datapaths
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
