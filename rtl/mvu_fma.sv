@@ -45,7 +45,6 @@ module mvu_fma
   localparam int unsigned ElemLogMax = $clog2(MAX_GROUP_ELEMS);
   localparam int unsigned ElemCountW = ElemLogMax + 1;
   localparam int unsigned CtxFinal = StepW;
-  localparam int unsigned CtxDstLast = StepW + 1;
   localparam int unsigned Stages = 6;
   localparam int unsigned CreditW = $clog2(WB_DEPTH + 1);
   localparam int unsigned MaxLaneElems = LANE_W / 16;
@@ -294,7 +293,6 @@ module mvu_fma
     rq_d.dst_group = {head.vd, 1'b0} + GROUP_IDX_W'(step);
     rq_d.ctx[StepW-1:0] = step;
     rq_d.ctx[CtxFinal] = step_final;
-    rq_d.ctx[CtxDstLast] = 1'b1;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -334,7 +332,6 @@ module mvu_fma
   logic   [     SLOT_W-1:0] op_slot_q;
   logic   [      StepW-1:0] op_step_q;
   logic                     op_final_q;
-  logic                     op_dst_last_q;
   logic   [    GROUP_W-1:0] op_a_q;
   logic   [    GROUP_W-1:0] op_b_q;
   logic   [    GROUP_W-1:0] op_c_q;
@@ -358,7 +355,6 @@ module mvu_fma
       op_slot_q <= opnd_i.slot;
       op_step_q <= opnd_i.ctx[StepW-1:0];
       op_final_q <= opnd_i.ctx[CtxFinal];
-      op_dst_last_q <= opnd_i.ctx[CtxDstLast];
       op_a_q <= opnd_entry.scalar_a ? {NUM_LANES{opnd_entry.scalar}} : opnd_i.a;
       op_entry_q <= opnd_entry;
       op_b_q <= opnd_i.b;
@@ -392,7 +388,6 @@ module mvu_fma
     logic [SLOT_W-1:0]      slot;
     logic [StepW-1:0]       step;
     logic                   final_step;
-    logic                   dst_last;
     vsew_e                  width;
     logic [GROUP_IDX_W-1:0] group;
     logic [MASK_STEP_W-1:0] active;
@@ -406,7 +401,6 @@ module mvu_fma
     pipe_in.slot = op_slot_q;
     pipe_in.step = op_step_q;
     pipe_in.final_step = op_final_q;
-    pipe_in.dst_last = op_dst_last_q;
     pipe_in.width = exec.width;
     pipe_in.group = {exec.vd, 1'b0} + GROUP_IDX_W'(op_step_q);
     pipe_in.active = exec_active;
@@ -486,10 +480,11 @@ module mvu_fma
     end
   end
 
-  // Write-back buffer. A step with no active element takes an entry too,
-  // which keeps completion behind the last step in order. It is still sent as
-  // a write with no enables when it carries last, so that the group's last
-  // mark reaches the register file.
+  // Write-back buffer. Every step writes one whole group and carries last,
+  // so a step with no active element takes an entry too and goes out as a
+  // write with no enables. That keeps completion behind the last step, and
+  // the group's last mark reaches the register file. It also lets the write
+  // valid come straight from the buffer's head register.
 
   wb_ctl_t                          wb_push_ctl;
   logic                             wb_valid;
@@ -498,9 +493,7 @@ module mvu_fma
   logic    [$clog2(WB_DEPTH+1)-1:0] wb_count;
 
   always_comb begin
-    wb_push_ctl.write = (result_be != '0) || last_stage.dst_last;
     wb_push_ctl.final_step = last_stage.final_step;
-    wb_push_ctl.last = last_stage.dst_last;
     wb_push_ctl.slot = last_stage.slot;
     wb_push_ctl.group = last_stage.group;
     wb_push_ctl.fflags = step_flags;
@@ -522,7 +515,7 @@ module mvu_fma
       .count_o    (wb_count)
   );
 
-  assign wb_pop = wb_valid && (!wb_head.write || wr_ready_i);
+  assign wb_pop = wb_valid && wr_ready_i;
   assign wb_completes = wb_pop && wb_head.final_step;
 
   always_comb begin
@@ -532,10 +525,10 @@ module mvu_fma
     wr_o.kind = WR_FULL;
     wr_o.data = wb_head_data;
     wr_o.be = wb_head.be;
-    wr_o.last = wb_head.last;
+    wr_o.last = 1'b1;
   end
 
-  assign wr_valid_o = wb_valid && wb_head.write;
+  assign wr_valid_o = wb_valid;
 
   // Completion and accrued flags
 
@@ -610,12 +603,12 @@ module mvu_fma
                            disp_uop.eew_a, disp_uop.eew_b, disp_uop.mask_dst, disp_uop.vta,
                            disp_uop.vma, disp_uop.rs2, disp_uop.vxrm, disp_uop.mem,
                            disp_uop.rd_groups, disp_uop.wr_groups, disp_uop.vstart,
-                           opnd_i.ctx[CTX_W-1:CtxDstLast+1], order_count, wb_count,
+                           opnd_i.ctx[CTX_W-1:CtxFinal+1], order_count, wb_count,
                            last_stage.step};
 
   // Checks
 
-  `MVU_ASSERT_INIT(CtxFits, CtxDstLast < CTX_W)
+  `MVU_ASSERT_INIT(CtxFits, CtxFinal < CTX_W)
   `MVU_ASSERT_KNOWN(DispValidKnown, disp_valid_i, clk_i, rst_ni)
   `MVU_ASSERT_KNOWN(RqValidKnown, rq_valid_o, clk_i, rst_ni)
   `MVU_ASSERT_KNOWN(OpndValidKnown, opnd_valid_i, clk_i, rst_ni)

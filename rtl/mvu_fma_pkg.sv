@@ -42,9 +42,7 @@ package mvu_fma_pkg;
 
   // Write-back buffer entry without its data
   typedef struct packed {
-    logic                   write;
     logic                   final_step;
-    logic                   last;
     logic [SLOT_W-1:0]      slot;
     logic [GROUP_IDX_W-1:0] group;
     logic [4:0]             fflags;
