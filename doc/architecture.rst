@@ -773,15 +773,27 @@ fflags and vxsat are the OR over exactly those elements.
 in the next. Fixed-point steps take one more stage, in which the vxrm rounding
 increment is added and the result saturated or clipped, so a plain step right
 behind a fixed-point step waits one cycle. Plain steps keep their depth, which
-keeps the 3-cycle chaining figure.
+keeps the 3-cycle chaining figure. The execute stage waits when the register
+file refuses a write, and an operand that arrives then is held in a skid
+register. ``opnd_ready`` is simply "skid register empty", so the stall never
+reaches the register file in the same cycle, and an operand that meets a free
+execute stage passes the skid without a cycle of its own.
 
 ``mvu_imul`` and ``mvu_fma`` cannot stall their pipelines. Each holds its
 results in a write-back buffer and takes a step's operands only while it
 holds a credit for the step's result. A credit returns with every write
-handshake. The buffer is 4 groups deep in ``mvu_imul`` and 32 in
-``mvu_fma``, where it sits in the RAM wrapper, and it covers the round trip
-from operand request to register file write, so a stream of steps never
-waits for a credit.
+handshake. The buffer is 32 groups deep in ``mvu_fma``, where it sits in the
+RAM wrapper, and it covers the round trip from operand request to register
+file write, so a stream of steps never waits for a credit. Every step of
+these two units writes a whole group with ``last`` set, so the write valid is
+the buffer's own valid register.
+
+``mvu_imul`` computes its ``opnd_ready`` one cycle ahead into a register,
+from its credits and from what its operand stage will hold. A credit that a
+write returns can then only be spent in the next cycle, so the unit has five
+credits. Its buffer is a write register with a 4-entry queue behind it. A
+result goes straight into the write register when the queue is empty, so the
+register adds no latency.
 
 ``mvu_imul`` has one radix-4 Booth array of 64 x 64 bits per lane, which also
 serves two 32 x 32, four 16 x 16 or eight 8 x 8 products with the carries cut
@@ -813,7 +825,9 @@ remainder that retires two quotient digits per cycle. Subnormal operands are
 normalized in the datapath, so they take no longer than normal ones. FP16
 elements pass through the lane's iterator one after another, so a group takes
 32 cycles at FP64, 34 at FP32 and 44 at FP16. The unit's later instructions
-wait behind a running divide, in order.
+wait behind a running divide, in order. Like ``mvu_ialu``, the unit has a
+skid register in front of its capture stage, so ``opnd_ready`` comes from a
+register.
 
 Permutation unit
 ================
@@ -1435,13 +1449,13 @@ channel goes to several units, the deepest is given.
      - 69
      - vrf
    * - ``opnd_ready``
-     - fma
+     - ialu, imul, fma, fdiv
      - vrf
      - 0
      - 11
-     - fma
+     - units
    * - ``opnd_ready``
-     - ialu, imul, fdiv, perm, lsu_addr, lsu_data
+     - perm, lsu_addr, lsu_data
      - vrf
      - 62
      - 11
@@ -1453,13 +1467,13 @@ channel goes to several units, the deepest is given.
      - 37
      - neither
    * - ``wr_valid``, ``wr``
-     - ialu, fdiv, lsu_data
+     - ialu, imul, fma, fdiv, lsu_data
      - vrf, and seq through vrf
      - 0
      - 33
      - units
    * - ``wr_valid``, ``wr``
-     - fma, imul, perm
+     - perm
      - vrf, and seq through vrf
      - 21
      - 33
