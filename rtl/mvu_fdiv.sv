@@ -403,10 +403,10 @@ module mvu_fdiv
     end
   end
 
+  // The skid takes the selected operand every cycle, which holds it while
+  // full and shares the select with the stage behind it
   always_ff @(posedge clk_i) begin
-    if (opnd_valid_i && opnd_ready_o) begin
-      skid_q <= opnd_i;
-    end
+    skid_q <= in_opnd;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
