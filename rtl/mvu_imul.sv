@@ -333,7 +333,7 @@ module mvu_imul
   logic                     opnd_ready_d;
   logic                     opnd_fire;
   logic                     r0_valid_d;
-  logic   [     SLOT_W-1:0] r0_slot_d;
+  logic                     r0_divide_d;
   logic                     r0_valid_q;
   logic   [     SLOT_W-1:0] r0_slot_q;
   logic   [      StepW-1:0] r0_step_q;
@@ -343,13 +343,18 @@ module mvu_imul
   logic   [    GROUP_W-1:0] r0_c_q;
   logic   [MASK_STEP_W-1:0] r0_mask_q;
   entry_t                   r0;
+  entry_t                   r0_entry_q;
+  entry_t                   opnd_entry;
   logic                     r0_leave;
   logic                     div_busy;
   logic                     div_done;
   logic                     div_done_next;
   logic   [    GROUP_W-1:0] div_result;
 
-  assign r0 = table_q[r0_slot_q];
+  // The step's table entry is read at capture, so that the slot table's
+  // select is off the paths into the lanes and the divider
+  assign opnd_entry = table_q[opnd_i.slot];
+  assign r0 = r0_entry_q;
   assign r0_leave = r0_valid_q && (!r0.divide || div_done);
   assign opnd_fire = opnd_valid_i && opnd_ready_q;
   assign opnd_ready_o = opnd_ready_q;
@@ -359,10 +364,9 @@ module mvu_imul
   // always moves on, or hold a divide that the divider finishes then.
   always_comb begin
     r0_valid_d = opnd_fire || (r0_valid_q && !r0_leave);
-    r0_slot_d = opnd_fire ? opnd_i.slot : r0_slot_q;
+    r0_divide_d = opnd_fire ? opnd_entry.divide : r0.divide;
     credits_d = credits_q - CreditW'(opnd_fire) + CreditW'(credit_pop);
-    opnd_ready_d = (credits_d != '0) &&
-        (!r0_valid_d || !table_q[r0_slot_d].divide || div_done_next);
+    opnd_ready_d = (credits_d != '0) && (!r0_valid_d || !r0_divide_d || div_done_next);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -380,6 +384,7 @@ module mvu_imul
   always_ff @(posedge clk_i) begin
     if (opnd_fire) begin
       r0_slot_q  <= opnd_i.slot;
+      r0_entry_q <= opnd_entry;
       r0_step_q  <= opnd_i.ctx[StepW-1:0];
       r0_final_q <= opnd_i.ctx[CtxFinal];
       r0_a_q     <= opnd_i.a;
@@ -667,11 +672,11 @@ module mvu_imul
 
   // Decode fields this unit does not use, and entry fields a stage does not read
   logic unused_fields;
-  assign unused_fields = ^{head, r0, p1, p2, disp_uop.unit, disp_uop.lmul, disp_uop.eew_d,
-                           disp_uop.eew_a, disp_uop.eew_b, disp_uop.mask_dst, disp_uop.vstart,
-                           disp_uop.vta, disp_uop.vma, disp_uop.rs2, disp_uop.frm, disp_uop.mem,
-                           disp_uop.rd_groups, disp_uop.wr_groups, opnd_i.ctx[CTX_W-1:CtxFinal+1],
-                           order_count, wb_count};
+  assign unused_fields = ^{head, r0, opnd_entry, p1, p2, disp_uop.unit, disp_uop.lmul,
+                           disp_uop.eew_d, disp_uop.eew_a, disp_uop.eew_b, disp_uop.mask_dst,
+                           disp_uop.vstart, disp_uop.vta, disp_uop.vma, disp_uop.rs2, disp_uop.frm,
+                           disp_uop.mem, disp_uop.rd_groups, disp_uop.wr_groups,
+                           opnd_i.ctx[CTX_W-1:CtxFinal+1], order_count, wb_count};
 
   // Checks
 
