@@ -1570,42 +1570,52 @@ channel goes to several units, the deepest is given.
      - 9
      - lsu_data
 
-Every channel marked neither has logic on both sides, for one of the
-following reasons.
+Each register was placed where it moves no target figure.
 
-* The dispatch handshake runs from the issue unit's dispatch register
-  through ``mvu_seq`` to a unit and back in one cycle, so one micro-op can
-  leave per cycle. The ALU, the multiplier, the FMA and the FP divide unit
-  are always ready, because their order queues hold a slot at most once and
-  ``mvu_seq`` reuses a slot only after it completes. ``mvu_perm`` and
-  ``mvu_lsu_addr`` can refuse a micro-op. A register on either side costs a
-  cycle between issue and the unit, and full rate then needs a skid register
-  of the 331-bit micro-op.
-* ``wr_done``, ``vrf_rq_valid`` and ``rq_ready`` form the chaining loop. A
-  group written in one cycle lets a dependent read be granted in the next,
-  and chaining from the ALU to a store at LMUL 8 already takes its full
-  3 cycles. A register on either side of ``wr_done`` or ``vrf_rq_valid``
-  adds a cycle to every chain. ``rq_ready`` could be cut by a second 88-bit
-  request register (a skid buffer) in each of the nine requesters, about 800
-  flops.
-* ``opnd_ready`` and ``wr_ready`` stall a pipeline. Cutting them needs a skid
-  register of the payload on the receiving side (up to 819 bits per operand
-  queue, 309 bits per write port) or a credit scheme.
-* ``rd_done`` releases WAR hazards in the cycle the read is performed. A
-  register in ``mvu_vrf`` delays every release by a cycle and adds about 560
-  flops to a unit that is already past its budget.
-* ``mvu_perm`` merges the requests and writes of its three engines through an
-  OR of outputs gated by each engine's valid, and the mask engine builds its
-  write data behind its registers. ``mvu_fma`` gates its write valid with the
-  head of its write-back buffer (1 level), and ``mvu_imul`` reads its write
-  from the head of its write-back queue (2 levels). A register behind them
-  costs a cycle on every request or write of the unit, and a write register
-  in ``mvu_perm`` also needs the completion held behind it.
-* ``moved``, ``txn_ready``, ``lsu_kill_busy`` and the memory units'
-  ``opnd_ready`` and ``unit_disp_ready`` are driven from logic inside
-  ``mvu_lsu_addr`` and ``mvu_lsu_data``. Note that ``mvu_seq`` builds its
-  registered commit pointer and flush from the next slot state, so
-  ``moved_valid`` and ``prepass_valid`` reach 15 and 23 levels into it.
+* Dispatch. ``mvu_issue`` computes ``disp_valid`` from the next state of its
+  dispatch register, the retire table and the kill. ``mvu_seq`` drives
+  ``disp_ready`` from a register that means a free slot, room in its
+  dispatch buffer, no flush and no open fault. Because that ready cannot
+  look at the micro-op, a compute micro-op is transferred only while
+  ``commit_ptr.valid`` is low, and both units check this from the registered
+  pointer. The units are offered micro-ops from the front entry of a
+  two-entry dispatch buffer in ``mvu_seq``, whose second entry catches the
+  next micro-op while a unit refuses. Full rate is kept at the cost of one
+  cycle between issue and the unit.
+* The ALU and the FP divide unit take their operands through a one-operand
+  skid register, and ``opnd_ready`` is its empty flag. ``mvu_imul`` computes
+  its ready one cycle ahead from its credits, and writes from a register in
+  front of its write-back queue. ``mvu_fma`` drives ``wr_valid`` from the
+  head flop of its write-back buffer.
+* ``mvu_perm`` registers every port. Requests and writes leave from
+  registers a cycle later at full rate, operands pass a head and a spare
+  register, and a micro-op that cannot be taken lands in a skid register. A
+  completion whose last write is still in the write register waits in a
+  hold register.
+* Each collector of ``mvu_vrf`` registers its WAR release and sends it on
+  ``rd_done`` a cycle after the push, which is the earliest cycle the beat
+  of that position can leave.
+* The memory units report ``moved`` from a register a cycle ahead of the
+  grant, take runs and operands through skid registers, and register
+  ``kill_busy``, the mask operand ready and the dispatch ready. The dispatch
+  ready of ``mvu_lsu_addr`` keeps one gate, an AND with the reset, because it
+  must be low in reset and take a micro-op in the first cycle after it.
+
+Four channels still have logic on both sides.
+
+* ``wr_done`` and ``vrf_rq_valid`` form the chaining loop. A group written in
+  one cycle lets a dependent read be granted in the next, and chaining from
+  the ALU to the ALU takes exactly its 3 cycles at the ports. A register on
+  either side of either channel made it 4 cycles in a trial build.
+* ``rq_ready`` could come from a skid buffer in ``mvu_seq``, but the request
+  into ``mvu_vrf`` would then pass a multiplexer, which puts logic on both
+  sides of that channel instead. A plain request register adds a cycle to
+  every request and takes chaining into a store at LMUL 8 to 4 cycles.
+* ``wr_ready`` from a register in ``mvu_vrf`` needs a held write per port. A
+  trial build of that was 114,442 cells, past the unit's limit, and a held
+  write can land after its unit has reported completion, so a consumer could
+  read the old data. The cut belongs in the units instead, each of which
+  would hold a second 309-bit write entry (about 1,300 cells per unit).
 
 Layout
 ======
