@@ -583,7 +583,8 @@ with its operands and needs no bank read for them. v0 is still scoreboarded
 like any other register. Writes from all units pass a write arbiter with one
 write per bank per cycle. ``mvu_fma`` and ``mvu_imul`` cannot stall their
 pipelines, so they hold results in a write-back buffer and request operands
-only while ``wr_credit`` covers every result in flight.
+only while their own credits, returned by each write handshake, cover every
+result in flight.
 
 Operand collection
 ------------------
