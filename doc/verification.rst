@@ -597,7 +597,8 @@ that hold a RAM read port, which does the same work on those modules in under
 a second. ``fsm_opt`` has the same cost, one more reason it is left out.
 
 Each class of fault was planted once in a copy of the RTL outside the
-repository and run through ``make elab``. The design as committed passed and
+repository and run through ``make elab``, on the RTL of an earlier build
+(``dispatch_allowed`` has since left ``mvu_seq``). The design as committed passed and
 every planted copy failed where the table says. The times are wall times on a
 shared machine while other builds ran, so they vary by a third or more. The
 clean run spent 311 s of CPU time in Yosys, against 775 s before

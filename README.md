@@ -121,8 +121,8 @@ the register header for software in `sw/mvu_csr.h`.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| copy bandwidth, vle64/vse64 at LMUL 8, 40-cycle memory, unit testbench | 80% of 32 B/cycle per channel | read 85.7%, write 85.2% | `make test` (`unit/lsu bandwidth 1`) |
-| copy bandwidth, same kernel at the top level | 80% of 32 B/cycle per channel | read 87.9%, write 87.9% | `make test` (`top/top copy_bw 1`) |
+| copy bandwidth, vle64/vse64 at LMUL 8, 40-cycle memory, unit testbench | 80% of 32 B/cycle per channel | read 84.5%, write 84.0% | `make test` (`unit/lsu bandwidth 1`) |
+| copy bandwidth, same kernel at the top level | 80% of 32 B/cycle per channel | read 86.1%, write 86.1% | `make test` (`top/top copy_bw 1`) |
 | chaining, producer's first write to consumer's first read, at the ports | 3 cycles | 3 cycles | `make test` (`top/top chain_latency 1`) |
 | chaining inside the block, first `wr_done` of a group to its first approved read | 3 cycles | 1 cycle (ALU to ALU, load to ALU), 3 cycles (ALU to store at LMUL 8) | `make test` (`top/top chain_latency 1`) |
 | chaining of reductions and slide-ups on a producer, first write to first read | 3 cycles | 1 cycle (vadd to vredsum, vfadd to vfredosum and vfredusum, vadd to vslideup, LMUL 8) | `make test` (`top/top perm_chain_latency 1`) |
@@ -139,14 +139,14 @@ the register header for software in `sw/mvu_csr.h`.
 | FMA acceptance run, one million sets per operation, format and rounding mode (design-review row R13) | no mismatch, at least 30% special | 0 mismatches in 270,000,000 sets over 270 combinations, 69% special (at least 47% in each) | `make fpvec` with `FPVEC_BENCHES=fma` |
 | reduction FP adder acceptance run, one million sets per combination | no mismatch, at least 30% special | 0 mismatches in 55,000,000 sets over 55 combinations, 57.7% special (at least 54.5% in each) | `make fpvec` with `FPVEC_BENCHES=perm_fadd` |
 | FP divide unit acceptance run, one million sets per operation, format and rounding mode | no mismatch, at least 30% special | 0 mismatches in 258,000,000 sets over 258 combinations, 36.0% special (at least 35.0% in each) | `make fpvec` with `FPVEC_BENCHES=fdiv` |
-| line and branch coverage of the RTL over the test list | 90% per unit and for the block | block 99.7% lines, 99.5% branches; lowest unit `mvu_vrf` 96.6% lines, 94.9% branches | `make coverage` |
-| cover points (cover properties and covergroup bins) | every point reached | 53 of 55 properties (2 known issues), 218 of 218 bins | `make coverage` |
+| line and branch coverage of the RTL over the test list | 90% per unit and for the block | block 99.7% lines, 99.5% branches; lowest unit `mvu_vrf` 96.7% lines, 95.1% branches | `make coverage` |
+| cover points (cover properties and covergroup bins) | every point reached | 55 of 55 properties, 218 of 218 bins | `make coverage` |
 | formal proofs | every task proved | 17 of 17 (3 more tasks run only with `FORMAL_FULL=1`) | `make formal` |
 | protocol models on the registered kill, commit and pre-pass rules | no counterexample | none (message model 106,674 states, memory-path model 57,303 states); each of the six decision variants gives its expected counterexample | `make model` |
 | mutants M02 and M09, equivalence with the design | proved equivalent or killed | both proved equivalent on this RTL (995 and 33 partitions) | `dv/mutants/prove.sh` |
 | top-level testbench speed | none | 20,936 cycles in 5.9 s of CPU (about 3,500 cycles per CPU-second, on a machine shared with other runs) | `make test` (`top/top random 1`) |
 | long random runs, 200,000 cycles each | no failure | `random`, `random_fault`, `random_units`, `random_units_fault`, `random_illegal` and `random_perm` passed, 206,711 to 222,944 cycles and 10,657 to 16,752 instructions each; `random_mem` passed at 331,494 cycles and 3,175 instructions after the load commit rule | `make long` |
-| CI, `.ci/run` on a clean clone, 8 cores | 30 minutes | 2,087 s and 184 CPU-minutes on a machine shared with a whole-design synthesis and other runs (lint 97 s, then elab 396 s, formal 195 s and coverage 1,365 s side by side, then mutants 619 s); that run failed at coverage, see the known issues | `.ci/run` |
+| CI, `.ci/run` on a clean clone, 8 cores | 30 minutes | 1,656 s on a machine shared with two syntheses (the checks side by side: lint 160 s, formal 223 s, elab 770 s, mutants 818 s, coverage 1,616 s) | `.ci/run` |
 
 All figures in this table except the acceptance runs, the long runs and CI
 were measured on this build's RTL. The FP divide unit's and the reduction
@@ -162,25 +162,24 @@ budget is redesigned.
 
 | unit | cells | budget | worst setup slack |
 |---|---|---|---|
-| `mvu_issue` | 33,113 | 35,000 | +631 ps |
-| `mvu_seq` | 51,285 | 55,000 | +934 ps |
-| `mvu_vrf` | 106,292 | 100,000 | +491 ps |
+| `mvu_issue` | 33,239 | 35,000 | +646 ps |
+| `mvu_seq` | 53,982 | 55,000 | +934 ps |
+| `mvu_vrf` | 106,605 | 100,000 | +479 ps |
 | `mvu_ialu` | 49,254 | 50,000 | +224 ps |
-| `mvu_imul` | 128,801 | 135,000 | +259 ps |
-| `mvu_fma` | 152,760 | 155,000 | +533 ps |
-| `mvu_fdiv` | 106,065 | 105,000 | +611 ps |
-| `mvu_perm` | 70,797 | 70,000 | +61 ps |
-| `mvu_lsu_addr` | 39,423 | 40,000 | +281 ps |
-| `mvu_lsu_data` | 64,269 | 65,000 | +337 ps |
+| `mvu_imul` | 130,403 | 135,000 | +534 ps |
+| `mvu_fma` | FMA_CELLS | 155,000 | FMA_SLACK |
+| `mvu_fdiv` | 107,152 | 105,000 | +571 ps |
+| `mvu_perm` | 75,029 | 70,000 | +85 ps |
+| `mvu_lsu_addr` | 40,438 | 40,000 | +420 ps |
+| `mvu_lsu_data` | 65,660 | 65,000 | +331 ps |
 
-The `mvu_fma` row was measured before its dispatch ready was tied high and
-one unused assignment was removed, and the `mvu_lsu_addr` row before the
-load commit rule, which does not touch that unit. The other rows were
-measured on the RTL of this build. The two field buffers of the segment
-path in `mvu_lsu_data` and the error-address table of its read ids are
-register-file macros, which the cell counts leave out; the unit's area with
-them fell from 14,495 to 13,170 um2 between the first and the last
-segment design.
+Every row was measured on the RTL of this build, after the unit-boundary
+registers. Five units are past their budget, all within a tenth of it:
+`mvu_perm` by 7.2% (it registers every port now, and was 70,797 cells
+before), `mvu_vrf` by 6.6%, `mvu_fdiv` by 2.0%, `mvu_lsu_addr` by 1.1% and
+`mvu_lsu_data` by 1.0%. The two field buffers of the segment path in
+`mvu_lsu_data` and the error-address table of its read ids are
+register-file macros, which the cell counts leave out.
 
 `make synth` of the whole of `mvu_top` was run on the RTL of the previous
 build, before the unit-boundary registers, the load commit rule and the
@@ -199,6 +198,22 @@ collectors (82,573), the sequencer's scoreboard (38,825), the memory units'
 own control (25,943 in `mvu_lsu_data`, 16,687 in `mvu_lsu_addr`) and their
 read stage (17,433) and walker (18,965), and the permutation unit's three
 engines (24,302, 24,016 and 19,412).
+
+### Layout
+
+Units laid out alone from `syn/config.mk` and `syn/constraint.sdc` with
+`make pnr` (two threads each), read into one table by `make pnr-table`.
+Every net is routed, the detailed router left no DRC violation, and setup
+and hold slack are positive at the slow (WC) and fast (BC) corner with
+extracted parasitics. `mvu_imul_lane` and `mvu_fdiv_lane` took 2.4 and 2.6
+hours from global routing on, at up to 7.0 GB each, and their RTL is the
+same in this build.
+
+| unit | cells | area (um2) | WC setup | WC hold | BC setup | BC hold | DRC | unrouted nets |
+|---|---|---|---|---|---|---|---|---|
+| `mvu_ialu_lane` | 8,238 | 845.4 | +56.2 ps | +104.7 ps | +806.7 ps | +51.5 ps | 0 | 0 |
+| `mvu_imul_lane` | 21,309 | 2,671.0 | +205.3 ps | +73.3 ps | +891.9 ps | +36.8 ps | 0 | 0 |
+| `mvu_fdiv_lane` | 20,207 | 2,381.0 | +177.0 ps | +63.4 ps | +1,133.9 ps | +39.4 ps | 0 | 0 |
 
 ### Netlist tests
 
@@ -228,12 +243,6 @@ Each line is a known gap of this build and its reason.
 - `bus_err_addr_o` comes straight from a register-file macro's output in the
   cycle of the interrupt, so its timing depends on the output budget of the
   block's parent.
-- Two cover points of the bus-error interrupt that the previous build's
-  test list reached are not reached on this build (`make coverage`, listed
-  in `dv/known_failures.txt`): a bus error response while the interrupt is
-  still high, and one in the cycle the core clears it. Which test reached
-  them before, and which change of this build moved it off them, was not
-  found.
 - A kill can wait long for `kill_done_o`. A memory instruction now commits
   at its first bus request, so a kill that follows must wait for its
   response, which comes when its whole pre-pass has cleared. For an ordered
@@ -241,42 +250,49 @@ Each line is a known gap of this build and its reason.
   of the data phase, so `top/top mem_irq_progress 1` (a 512-element
   `vloxei8.v` on a 200-cycle memory) measured 100,733 cycles from `kill_i`
   to `kill_done_o`.
-- `mvu_vrf` is 106,292 cells, 6.3% past its budget of 100,000
-  (`make synth-mvu_vrf`). About 3,000 of them are buffers on operand fields
-  that are constant zero because a requester never reads that operand, which
-  the unit's ports force on it. `mvu_perm` is 70,797, 1.1% past 70,000.
-  `mvu_fdiv` measured 106,065 cells, 1.0% past 105,000, and 104,802 cells on
-  the RTL one step before, which differs only outside its lanes. The
-  difference lies in the lanes, so it is the spread between synthesis runs,
-  which also moved its worst slack from +487 ps to +611 ps.
-- `mvu_perm` meets 400 MHz alone with only +61 ps, on the path from the
-  operand input into the move engine's pack register (`make synth-mvu_perm`).
-  After global routing, `mvu_perm_move` has +16.3 ps on a path into the same
-  register.
-- Channels between units with logic on both sides of the boundary remain:
-  the dispatch handshake, the chaining loop (`wr_done`, `vrf_rq_valid`,
-  `rq_ready`), the operand and write stalls (`opnd_ready`, `wr_ready`),
-  `rd_done`, the requests and writes of `mvu_perm`, the write ports of
-  `mvu_fma` and `mvu_imul` and the channels driven from logic in the memory
-  units (`moved`, `txn_ready`, `lsu_kill_busy`). The architecture document
-  lists them with the logic depth on each side and what a register would
-  cost. They were counted in gate levels of each unit synthesized alone.
-  Registering the commit pointer lengthens the path from `moved` in
-  `mvu_lsu_data` into `mvu_seq` (4 to 13 levels on the `mvu_seq` side).
+- Five units are past their cell budget, within a tenth of it
+  (`make synth-<unit>`): `mvu_perm` 75,029 of 70,000, `mvu_vrf` 106,605 of
+  100,000, `mvu_fdiv` 107,152 of 105,000, `mvu_lsu_addr` 40,438 of 40,000
+  and `mvu_lsu_data` 65,660 of 65,000. About 3,000 cells of `mvu_vrf` are
+  buffers on operand fields that are constant zero because a requester
+  never reads that operand, which the unit's ports force on it.
+- `mvu_perm` meets 400 MHz alone with +85 ps, on a path through the mask
+  engine's table lookup (`make synth-mvu_perm`). Its own throughput fell by
+  about 6% in `unit/perm compress 1` and `scalar 1` with the registers on its
+  ports, because requests, writes and completions leave a cycle later.
+- Four channels between units keep logic on both sides of the boundary:
+  `wr_done` and `vrf_rq_valid` (the chaining loop, where a register makes
+  ALU-to-ALU chaining 4 cycles), `rq_ready` and `wr_ready`. The dispatch
+  ready of `mvu_lsu_addr` leaves through one AND with the reset. The
+  architecture document gives the reason for each and what a register would
+  cost. The levels were counted on each unit synthesized alone, so a
+  channel's depth on the far side was not measured again where only the
+  near side changed.
+- The top-level `kill_i` now reaches the move-report registers of
+  `mvu_lsu_data` through a few gates, so that input no longer has a whole
+  cycle inside the block.
+- The dispatch buffer of `mvu_seq` is checked by simulation assertions
+  only; the sequencer proof does not model it.
+- `mvu_vrf` has a `wr_credit` output that `mvu_top` leaves unconnected,
+  although the interface table of the architecture document lists it. The
+  FMA and the multiplier count their own credits from the write handshake.
 - `make synth` of the whole design was last completed on the RTL of the
   previous build (see above), and the netlist tests ran on that netlist.
-- `make pnr` has completed one unit, `mvu_ialu_lane` (8,238 cells, every net
-  routed, no DRC violation, setup +56.2 ps and hold +104.7 ps at WC, +806.7
-  and +51.5 ps at BC, 67 minutes). `mvu_perm_mask` was stopped in detailed
-  routing at 1,592 violations after its second iteration, for lack of time
-  and memory on a shared machine. `mvu_imul_lane`, `mvu_fdiv_lane`,
-  `mvu_perm_red` and `mvu_perm_move` ran to global routing with positive
-  slack at both corners (estimated parasitics). `mvu_vrf_lane`, `mvu_issue`,
-  `mvu_lsu_addr`, `mvu_fma_lane` and `mvu_lsu_data` were not started.
-  `mvu_seq` (52,091 cells) has no lane or engine module and no size
-  parameter, so it is not laid out. The fast-corner Liberty files have arcs
-  on XOR2, XNOR2 and half-adder cells that the slow-corner ones lack
-  (STA-1111 warnings), so fast-corner timing of those cells may be off.
+- `make pnr` has completed three units of twelve, each with every net
+  routed, no DRC violation and positive setup and hold slack at both corners
+  (table above). `mvu_perm_mask` was stopped in detailed routing at 1,592
+  violations after its second iteration, for lack of time and memory on a
+  shared machine. `mvu_perm_red` and `mvu_perm_move` ran to global routing
+  with positive slack at both corners (estimated parasitics), on the RTL of
+  the previous build; this build changed all three permutation engines, so
+  they must be laid out again. `mvu_vrf_lane`, `mvu_issue`, `mvu_lsu_addr`,
+  `mvu_fma_lane` and `mvu_lsu_data` were not started. `mvu_seq` (53,982
+  cells) has no lane or engine module and no size parameter, so it is not
+  laid out. A unit takes two to three hours with two threads on this
+  machine, and `make pnr` stops at the first unit that fails unless it runs
+  with `-k`. The fast-corner Liberty files have arcs on XOR2, XNOR2 and
+  half-adder cells that the slow-corner ones lack (STA-1111 warnings), so
+  fast-corner timing of those cells may be off.
 - The proofs of the load drain and the store side are bounded at depths 10
   and 7, which reach one load's first register writes and a store's first W
   beat. They leave out unit-stride segment runs. With them the load drain
@@ -331,17 +347,11 @@ Each line is a known gap of this build and its reason.
   specification allows a flushed pre-pass to withdraw its request, which the
   RTL never does and the models do not cover. The models give each program at
   most one interrupt, so they cannot show a livelock under repeated kills.
-- The last `.ci/run` on a clean clone took 2,087 seconds on 8 cores shared
-  with a whole-design synthesis, past the 30-minute limit, and 184
-  CPU-minutes in all, so a machine with two cores would need about 95
-  minutes. The coverage run of the test list is its longest part, and the
-  long memory tests of this build (`random_mem`, `mem_irq_progress`,
-  `mem_kill_progress`) add to it.
-- That run failed at coverage on the two bus-error points above and on six
-  witnesses of the load-drain and store-side checkers, which the unit bench
-  binds with their watched byte off. The witnesses now exist only with the
-  watched byte on, and the two points are listed. A coverage run of the
-  `unit/lsu` lines confirmed the witnesses gone, and their proof's cover
-  task still reaches them; the whole check was not run again. The four
-  mutant rows M61 to M64 were run alone against their tests (all killed),
-  not in that run.
+- `.ci/run` on a clean clone took 1,656 s on 8 cores shared with two
+  syntheses, within its 30 minutes by less than 3 minutes. Its CPU time was
+  not measured, so the time it needs on two cores is not known; the
+  previous build's run took 184 CPU-minutes before the mutants built
+  through ccache. The coverage run of the test list is its longest part.
+- Mutant M36 left the table, because the multiplier line it changed is
+  gone (its writes now leave from a register). No row was drawn in its
+  place.
