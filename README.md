@@ -145,11 +145,11 @@ the register header for software in `sw/mvu_csr.h`.
 | protocol models on the registered kill, commit and pre-pass rules | no counterexample | none (message model 106,674 states, memory-path model 57,303 states); each of the six decision variants gives its expected counterexample | `make model` |
 | mutants M02 and M09, equivalence with the design | proved equivalent or killed | both proved equivalent on this RTL (995 and 33 partitions) | `dv/mutants/prove.sh` |
 | top-level testbench speed | none | 20,936 cycles in 5.9 s of CPU (about 3,500 cycles per CPU-second, on a machine shared with other runs) | `make test` (`top/top random 1`) |
-| long random runs, 200,000 cycles each | no failure | `random`, `random_fault`, `random_units`, `random_units_fault`, `random_illegal` and `random_perm` passed, 206,711 to 222,944 cycles and 10,657 to 16,752 instructions each; `random_mem` passed at 331,494 cycles and 3,175 instructions after the load commit rule | `make long` |
+| long random runs, 200,000 cycles each | no failure | `random`, `random_fault`, `random_units`, `random_units_fault`, `random_illegal` and `random_perm` passed, 201,343 to 224,566 cycles and 10,657 to 15,427 instructions each; `random_mem` passed at 330,595 cycles and 3,175 instructions | `make long` |
 | CI, `.ci/run` on a clean clone, 8 cores | 30 minutes | 1,656 s on a machine shared with two syntheses (the checks side by side: lint 160 s, formal 223 s, elab 770 s, mutants 818 s, coverage 1,616 s) | `.ci/run` |
 
-All figures in this table except the acceptance runs, the long runs and CI
-were measured on this build's RTL. The FP divide unit's and the reduction
+All figures in this table except the acceptance runs and the testbench
+speed were measured on this build's RTL. The FP divide unit's and the reduction
 adder's acceptance runs were made on the previous build, whose RTL of those
 units is the same.
 
@@ -181,23 +181,26 @@ before), `mvu_vrf` by 6.6%, `mvu_fdiv` by 2.0%, `mvu_lsu_addr` by 1.1% and
 `mvu_lsu_data` and the error-address table of its read ids are
 register-file macros, which the cell counts leave out.
 
-`make synth` of the whole of `mvu_top` was run on the RTL of the previous
-build, before the unit-boundary registers, the load commit rule and the
-segment beats of this one. It gives 795,222 cells and a worst setup slack of
-+11 ps at the slow corner, no failing endpoint among 69,847. The worst path
-crosses a unit boundary: it starts at a fault bit of `mvu_seq`, runs through
-the commit pointer logic and ends in an operand collector of `mvu_vrf`. This
-build registers the commit pointer, the flush and the slot ages in `mvu_seq`
-for that reason. Cells per unit there: `mvu_fma` 152,994, `mvu_imul`
-128,214, `mvu_vrf` 104,956, `mvu_fdiv` 103,503, `mvu_perm` 68,395,
-`mvu_lsu_data` 66,533, `mvu_seq` 51,298, `mvu_ialu` 47,837, `mvu_lsu_addr`
-38,050, `mvu_issue` 33,118, top level 324. The largest parts are the lanes of
-the FMA (143,386), the FP divide unit (91,863), the multiplier (92,439, with
-its divider 17,539) and the integer ALU (35,344), the register file's operand
-collectors (82,573), the sequencer's scoreboard (38,825), the memory units'
-own control (25,943 in `mvu_lsu_data`, 16,687 in `mvu_lsu_addr`) and their
-read stage (17,433) and walker (18,965), and the permutation unit's three
-engines (24,302, 24,016 and 19,412).
+`make synth` of the whole of `mvu_top` was run on the RTL at the start of
+this build, that is the previous build's with its commit-pointer registers,
+before the other unit-boundary registers of this one. It gives 799,911
+cells and a worst setup slack of +151 ps at the slow corner, no failing
+endpoint among 70,044. The worst path lies inside `mvu_imul`, from the
+operand stage into its divider's quotient register, which this build
+shortens by registering the divider's table entry at operand capture. The
+worst path across a unit boundary (+234 ps) runs from the reduction
+engine's state in `mvu_perm` into an operand collector of `mvu_vrf`, and
+`mvu_perm` now sends its requests from a register. Cells per unit there:
+`mvu_fma` 153,827, `mvu_imul` 128,150, `mvu_vrf` 106,415, `mvu_fdiv`
+104,555, `mvu_perm` 69,619, `mvu_lsu_data` 65,275, `mvu_seq` 51,559,
+`mvu_ialu` 47,914, `mvu_lsu_addr` 39,474, `mvu_issue` 32,846, top level
+277. The largest parts are the lanes of the FMA (144,121), the FP divide
+unit (92,933), the multiplier (92,110, with its divider 17,736) and the
+integer ALU (35,420), the register file's operand collectors (82,562), the
+sequencer's scoreboard (39,201), the memory units' own control (25,546 in
+`mvu_lsu_data`, 16,439 in `mvu_lsu_addr`) and their walker (19,120) and
+store beat stage (16,619), and the permutation unit's three engines
+(24,643, 24,589 and 19,412).
 
 ### Layout
 
@@ -217,8 +220,8 @@ same in this build.
 
 ### Netlist tests
 
-Both netlist tests pass on the netlist of that whole-design run (795,178
-cells and 44 register-file macros). `make netlist-test` writes every cell
+Both netlist tests passed on the netlist of the previous build's
+whole-design run (795,178 cells and 44 register-file macros). `make netlist-test` writes every cell
 in place as its Liberty function and builds the netlist in Verilator in
 1,062 s at 6.4 GB, and `top/top smoke 1` passes on it in 628 cycles with 22
 responses. `make netlist-reset` builds it in Icarus in 142 s at 9.3 GB and
@@ -276,8 +279,9 @@ Each line is a known gap of this build and its reason.
 - `mvu_vrf` has a `wr_credit` output that `mvu_top` leaves unconnected,
   although the interface table of the architecture document lists it. The
   FMA and the multiplier count their own credits from the write handshake.
-- `make synth` of the whole design was last completed on the RTL of the
-  previous build (see above), and the netlist tests ran on that netlist.
+- `make synth` of the whole design was last completed on the RTL at the
+  start of this build (see above), before most of its unit-boundary
+  registers, so the whole block's timing with them is not measured.
 - `make pnr` has completed three units of twelve, each with every net
   routed, no DRC violation and positive setup and hold slack at both corners
   (table above). `mvu_perm_mask` was stopped in detailed routing at 1,592
