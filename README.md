@@ -167,7 +167,7 @@ budget is redesigned.
 | `mvu_vrf` | 106,605 | 100,000 | +479 ps |
 | `mvu_ialu` | 49,254 | 50,000 | +224 ps |
 | `mvu_imul` | 130,403 | 135,000 | +534 ps |
-| `mvu_fma` | FMA_CELLS | 155,000 | FMA_SLACK |
+| `mvu_fma` | 152,606 | 155,000 | +616 ps |
 | `mvu_fdiv` | 107,152 | 105,000 | +571 ps |
 | `mvu_perm` | 75,029 | 70,000 | +85 ps |
 | `mvu_lsu_addr` | 40,438 | 40,000 | +420 ps |
