@@ -220,12 +220,12 @@ same in this build.
 
 ### Netlist tests
 
-Both netlist tests passed on the netlist of the previous build's
-whole-design run (795,178 cells and 44 register-file macros). `make netlist-test` writes every cell
-in place as its Liberty function and builds the netlist in Verilator in
-1,062 s at 6.4 GB, and `top/top smoke 1` passes on it in 628 cycles with 22
-responses. `make netlist-reset` builds it in Icarus in 142 s at 9.3 GB and
-leaves reset from unknown state with all 12 control outputs known,
+Both netlist tests pass on the netlist of the whole-design run above
+(799,911 cells with the register-file macros, at this build's start).
+`make netlist-test` writes every cell in place as its Liberty function and
+builds the netlist in Verilator in 1,146 s at 6.5 GB, and `top/top smoke 1`
+passes on it. `make netlist-reset` builds it in Icarus in 100 s at 9.3 GB
+and leaves reset from unknown state with all 12 control outputs known,
 `resp_o` included. With `NETLIST_UNIT`, the netlist of one unit from
 `make synth-<unit>` runs inside the RTL of the rest: `mvu_fma` passes
 `top/top fp_random 1` and `mvu_issue` passes `top/top smoke 1` that way, and
