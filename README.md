@@ -228,7 +228,7 @@ passes on it. `make netlist-reset` builds it in Icarus in 100 s at 9.3 GB
 and leaves reset from unknown state with all 12 control outputs known,
 `resp_o` included. With `NETLIST_UNIT`, the netlist of one unit from
 `make synth-<unit>` runs inside the RTL of the rest: `mvu_fma` passes
-`top/top fp_random 1` and `mvu_issue` passes `top/top smoke 1` that way, and
+`top/top fp_random 1` and `mvu_issue` passes `top/top smoke 1` that way on the previous build, and
 both leave reset with their control outputs known.
 
 ## Known issues
