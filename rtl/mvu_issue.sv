@@ -1,11 +1,9 @@
-// Issue unit: issue queue, decode, vector CSRs, in-order responses, traps and
-// kills. Instructions leave the queue in order into a two-stage decode, where
-// vset* and the vector CSR instructions take effect on a running CSR copy.
-// Vector instructions then wait in a dispatch register for a slot in mvu_seq,
-// and every instruction takes a retire-table entry in program order. A trap
-// holds decode until the kill that follows it is done, and that kill re-syncs
-// the running copy from the architectural one. kill_i is registered at the
-// port, so a kill flushes in the cycle after kill_i, as mvu_seq does.
+// Issue unit. Instructions leave the issue queue in order into a two-stage
+// decode, where vset* and the vector CSR instructions update a running CSR
+// copy, and then wait in a dispatch register for a slot in mvu_seq. Every
+// instruction takes a retire-table entry in program order. A trap holds decode
+// until the kill that follows it is done, and that kill reloads the running
+// copy from the architectural one.
 `include "mvu_assert.svh"
 
 module mvu_issue
@@ -116,10 +114,8 @@ module mvu_issue
 
   assign d2_advance = d2_valid_q && (!s3_valid_q || s3_fire) && !hold_fault_q && !kill_q;
 
-  // Dispatch register; vector entries leave through mvu_seq, the rest straight
-  // into the retire table. A compute uop also waits for a clear commit
-  // pointer, because the ready of mvu_seq is a register that does not look at
-  // the uop.
+  // Dispatch register. A compute uop also waits for a clear commit pointer
+  // because the ready of mvu_seq is a register that does not look at the uop.
   logic disp_valid_d, disp_valid_q;
   logic s3_valid_d, s3_vector_d, hold_fault_d;
   logic disp_fire;
@@ -172,9 +168,8 @@ module mvu_issue
       .fault_seen_o  (fault_seen)
   );
 
-  // The retire report leaves from a register, because the response handshake
-  // that raises it comes straight from the core. The sequencer frees the slot
-  // a cycle later, which no ordering depends on.
+  // The retire report is registered because the response handshake that raises
+  // it comes straight from the core.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       retire_valid_q <= 1'b0;
@@ -188,7 +183,7 @@ module mvu_issue
   assign retire_valid_o = retire_valid_q;
   assign retire_slot_o  = retire_slot_q;
 
-  // Fault-only-first: decode waits for the pre-pass, which decides the new vl
+  // Fault-only-first wait
   logic ff_resolved, ff_trim;
   logic [ELEM_IDX_W-1:0] ff_elem;
 
@@ -209,7 +204,7 @@ module mvu_issue
     end
   end
 
-  // Memory instructions not yet handed to mvu_seq
+  // Memory instructions not dispatched
   logic [MemCountW-1:0] mem_count_d, mem_count_q;
   logic mem_in, mem_out;
 
@@ -220,8 +215,7 @@ module mvu_issue
 
   assign kill_done_o = kill_done_q;
 
-  // Next state of the dispatch register and its holds. disp_valid_o leaves
-  // from a register, so it is computed from these.
+  // Dispatch register next state
   always_comb begin
     s3_valid_d = s3_valid_q;
     if (kill_q) begin
@@ -266,7 +260,7 @@ module mvu_issue
       end
       kill_done_q  <= killing_q && !kill_done_q && rt_empty && !lsu_kill_busy_i;
 
-      // Trap hold, released only at kill done
+      // Trap hold
       hold_fault_q <= hold_fault_d;
       if (kill_done_q) begin
         hold_illegal_q <= 1'b0;
@@ -300,7 +294,7 @@ module mvu_issue
     end
   end
 
-  // Stage payloads are data only
+  // Stage payloads, no reset
   always_ff @(posedge clk_i) begin
     if (d1_go) d2_q <= d1_dec;
     if (d2_advance) s3_q <= d2_resolved;

@@ -1,9 +1,7 @@
-// Instruction decode and legality checks against the running vector CSRs.
-// One instruction is decoded per cycle into a micro-op, the register ranges
-// it touches and, for vset* and the vector CSR instructions, the new CSR
-// values, which this stage computes itself. The legality rules follow Spike
-// in its default configuration (vstart must be 0 for arithmetic, vill checked
-// by everything except vset*, CSR accesses and whole-register loads/stores).
+// Instruction decode and legality checks against the running vector CSRs. One
+// instruction per cycle becomes a micro-op, the register ranges it touches and,
+// for vset* and the CSR instructions, the new CSR values. The legality rules
+// are those of Spike in its default configuration.
 `include "mvu_assert.svh"
 
 module mvu_issue_decode
@@ -26,7 +24,7 @@ module mvu_issue_decode
   localparam logic [6:0] OpcOpV = 7'b1010111;
   localparam logic [6:0] OpcSystem = 7'b1110011;
 
-  // Helpers on register numbers and log2 sizes
+  // Register number helpers
   function automatic int lmul_log2(input vlmul_e lmul);
     case (lmul)
       LMUL_1:  return 0;
@@ -52,7 +50,7 @@ module mvu_issue_decode
     return (a < b + b_size) && (b < a + a_size);
   endfunction
 
-  // A wide destination may overlap a narrow source only in its upper half
+  // Widening overlap rule
   function automatic logic overlap_widen(input int a, input int a_size, input int b,
                                          input int b_size);
     if (a < b && overlap(a, a_size, b, b_size) && !overlap(a, a_size, b + b_size, b_size)) begin
@@ -188,11 +186,11 @@ module mvu_issue_decode
   assign mem_fields = int'(nf) + 1;
   assign whole_regs = int'(nf) + 1;
 
-  // v0 rule: a masked instruction may not write v0 unless it writes a mask
+  // v0 rule for masked writes
   logic vm_ok;
   assign vm_ok = vm || (vd != '0);
 
-  // Index/data overlap of one field of an indexed load
+  // Indexed load field overlap
   function automatic logic index_field_ok(input int field, input logic [VREG_W-1:0] dest,
                                           input logic [VREG_W-1:0] index, input int data_emul,
                                           input int index_emul, input int index_eew,
@@ -328,7 +326,7 @@ module mvu_issue_decode
     endcase
   end
 
-  // Requirements on vtype, vstart and frm
+  // vtype, vstart and frm requirements
   logic needs_vtype, needs_vstart_zero, sew_ok, frm_ok, vector_legal;
 
   assign needs_vtype = !(fmt == FMT_WHOLE && is_mem);
@@ -367,7 +365,8 @@ module mvu_issue_decode
     new_vlmax = VL_W'(1) << (6 - new_sew + new_lmul);
     old_vlmax = vill ? '0 : (VL_W'(1) << (6 - sew + lmul));
 
-    // Spike sets vill when SEW > LMUL * ELEN and when vsetvli x0,x0 would change VLMAX
+    // Spike sets vill when SEW > LMUL * ELEN and when vsetvli x0,x0 would
+    // change VLMAX.
     type_ill = (new_type[XLEN-1:8] != '0) || (new_lmul > 3) || (new_sew > 3) ||
         (new_sew > 3 + new_lmul) ||
         (!is_vsetivli && vd == '0 && vs1 == '0 && new_vlmax != old_vlmax);
@@ -416,7 +415,7 @@ module mvu_issue_decode
       default: csr_new = VSTART_W'(csr_old & ~csr_source);
     endcase
 
-    // vl, vtype and vlenb are read-only by their address
+    // Read-only CSRs by address
     csr_legal = !(csr_write && csr_addr[11:10] == 2'b11);
   end
 
@@ -526,7 +525,7 @@ module mvu_issue_decode
       dec_o.uop.eew_a = SEW_64;
     end
 
-    // Effective vl of mask and whole-register accesses and of vmv<nr>r
+    // Effective vl of special forms
     if (fmt == FMT_WHOLE) begin
       dec_o.uop.sew  = vsew_e'(mem_eew);
       dec_o.uop.lmul = lmul_of_regs(nf);

@@ -1,5 +1,4 @@
-// Opcode tables of the vector instructions: encoding to unit, operation and
-// the operand shape that selects the legality checks
+// Opcode tables of the vector instructions
 module mvu_issue_optable
   import mvu_pkg::*;
   import mvu_issue_pkg::*;
@@ -171,7 +170,7 @@ module mvu_issue_optable
                 mask_dst = 1'b1;
               end
               6'h17: begin
-                // vmerge with vm=0, vmv.v with vm=1 and vs2=0
+                // vmerge and vmv.v forms
                 known = !vm || (vs2 == '0);
                 op = vm ? OP_W'(IALU_MV) : OP_W'(IALU_MERGE);
                 vs2_vec = !vm;
@@ -209,7 +208,7 @@ module mvu_issue_optable
               end
               6'h27: begin
                 if (is_vi) begin
-                  // vmv<nr>r.v, nr-1 in the simm5 field
+                  // vmv<nr>r.v, nr-1 in simm5
                   known = vm && (vs1 == 5'd0 || vs1 == 5'd1 || vs1 == 5'd3 || vs1 == 5'd7);
                   op = OP_W'(IALU_MVNR);
                   fmt = FMT_MVNR;
@@ -254,7 +253,7 @@ module mvu_issue_optable
             endcase
           end
 
-          // Integer multiply, reductions, masks and permutations
+          // Multiply, reductions, masks, permutations
           F3Opmvv, F3Opmvx: begin
             vs1_vec = is_vv;
             scal = is_vx ? SCAL_X : SCAL_NONE;
@@ -297,7 +296,7 @@ module mvu_issue_optable
                 end
               end
               6'h12: begin
-                // vzext/vsext: vs1 selects the fraction and the sign
+                // vzext/vsext, vs1 selects the fraction
                 known = is_vv && (vs1 >= 5'd2) && (vs1 <= 5'd7);
                 vs1_vec = 1'b0;
                 op = vs1[0] ? OP_W'(IALU_SEXT) : OP_W'(IALU_ZEXT);
@@ -566,7 +565,8 @@ module mvu_issue_optable
                 endcase
               end
               6'h17: begin
-                // vfmerge and vfmv.v.f move a checked scalar, so the integer ALU does them
+                // vfmerge and vfmv.v.f move a checked scalar, so the integer
+                // ALU does them.
                 known = is_vf && (!vm || (vs2 == '0));
                 unit = UNIT_IALU;
                 op = vm ? OP_W'(IALU_MV) : OP_W'(IALU_MERGE);
@@ -680,7 +680,7 @@ module mvu_issue_optable
         endcase
       end
 
-      // Vector loads and stores; widths 1 to 4 are scalar FP accesses
+      // Loads and stores, widths 1 to 4 are scalar FP
       OpcLoadFp, OpcStoreFp: begin
         is_mem = 1'b1;
         is_load = (opcode == OpcLoadFp);

@@ -3,7 +3,7 @@ package mvu_issue_pkg;
 
   import mvu_pkg::*;
 
-  // Vector CSRs that decode tracks (vxsat lives only in the architectural copy)
+  // CSRs tracked by decode
   typedef struct packed {
     vtype_t              vtype;
     logic [VL_W-1:0]     vl;
@@ -18,7 +18,7 @@ package mvu_issue_pkg;
     KIND_TRAP   = 2'd2
   } entry_kind_e;
 
-  // Operand shapes, one per group of Spike checks
+  // Operand shapes of Spike checks
   typedef enum logic [4:0] {
     FMT_SSS,
     FMT_MSS,
@@ -85,9 +85,8 @@ package mvu_issue_pkg;
 
   localparam int unsigned RANGE_COUNT_W = 7;
 
-  // Registers an operand covers. count is nf times the register count of its
-  // EMUL. half marks a fractional EMUL, which only ever touches the first
-  // group of each register.
+  // Registers an operand covers. A fractional EMUL (half) only touches the
+  // first group of each register.
   typedef struct packed {
     logic                     valid;
     logic [VREG_W-1:0]        base;
@@ -139,7 +138,7 @@ package mvu_issue_pkg;
     logic              vxsat_value;
   } rt_entry_t;
 
-  // Reset value of the vector CSRs
+  // Vector CSR reset values
   localparam csr_state_t CSR_RESET = '{
       vtype: '{vill: 1'b1, vma: 1'b0, vta: 1'b0, sew_rsvd: 1'b0, sew: SEW_8, lmul: LMUL_1},
       vl: '0,

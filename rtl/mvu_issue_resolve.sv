@@ -1,4 +1,4 @@
-// Second decode stage: register ranges to group masks, FP scalar unboxing
+// Second decode stage, group masks and FP scalar unboxing
 `include "mvu_assert.svh"
 
 module mvu_issue_resolve
@@ -42,7 +42,7 @@ module mvu_issue_resolve
     end
   end
 
-  // An FP16 or FP32 scalar that is not NaN-boxed reads as the canonical NaN
+  // Unbox FP16 and FP32 scalars
   always_comb begin
     unique case (dec_i.uop.sew)
       SEW_16:

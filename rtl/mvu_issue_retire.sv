@@ -1,9 +1,8 @@
-// Retire table: in-order responses and the architectural vector CSRs.
-// Every decoded instruction takes an entry in program order. The head entry
-// responds when its slot reports completion (compute) or a finished pre-pass
-// (memory), or at once for vset*, CSR and illegal entries. A kill cuts the
-// table back to the commit pointer's entry, and after a trap response
-// nothing more responds until the kill that follows it is done.
+// Retire table for in-order responses and the architectural vector CSRs. The
+// head entry responds when its slot reports completion (compute) or a finished
+// pre-pass (memory), or at once for vset*, CSR and illegal entries. A kill cuts
+// the table back to the commit pointer's entry. After a trap response nothing
+// more responds until the kill that follows it is done.
 `include "mvu_assert.svh"
 
 module mvu_issue_retire
@@ -145,7 +144,7 @@ module mvu_issue_retire
     end
   end
 
-  // Kill: cut back to the commit pointer's entry
+  // Kill, cut back to pointer
   logic [RT_DEPTH-1:0] pointer_match;
   logic [  IndexW-1:0] pointer_index;
   logic [  IndexW-1:0] pointer_offset;
@@ -164,27 +163,27 @@ module mvu_issue_retire
     head_d = head_q + PtrW'(fire);
     tail_d = tail_q + PtrW'(push_i);
     if (kill_i && (block_q || (fire && head_trap))) begin
-      // Whatever is left is younger than a trap that has responded. Its slot
-      // may already be free, so the commit pointer cannot be relied on here.
+      // Everything left is younger than a responded trap. We do not use the
+      // commit pointer here because its slot may already be free.
       tail_d = head_d;
     end else if (kill_i && commit_ptr_i.valid) begin
       if (pointer_match != '0) begin
         tail_d = head_q + PtrW'(pointer_offset) + PtrW'(commit_ptr_i.committed);
       end else begin
-        // The pointer's own entry has already responded, so all that is left is younger
+        // Pointer entry already responded
         tail_d = head_d;
       end
     end
   end
 
-  // A trap response blocks younger responses until the kill is done
+  // Trap blocks younger responses
   always_comb begin
     block_d = block_q;
     if (fire && head_trap) block_d = 1'b1;
     if (kill_done_i) block_d = 1'b0;
   end
 
-  // A pre-pass fault seen on any waiting entry arms the trap hold
+  // Pre-pass fault arms trap hold
   always_comb begin
     fault_seen_o = 1'b0;
     for (int index = 0; index < RT_DEPTH; index++) begin
