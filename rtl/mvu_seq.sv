@@ -1,11 +1,10 @@
-// Sequencer: the table of eight in-flight slots, the commit pointer and
-// in-order dispatch to the units. A decoded uop takes a free slot when the
-// sequencer accepts it, waits in a two-entry dispatch buffer until its unit
-// takes it, and keeps the slot until it has both retired and completed.
-// Compute uops are held while any memory slot has an open pre-pass, so only
-// memory slots can be uncommitted and a kill flushes nothing else. The kill is
-// registered at the port and flushes in the cycle after kill_i. Operand
-// requests are gated by the scoreboard in mvu_seq_sb.
+// Sequencer with eight in-flight slots, the commit pointer and in-order
+// dispatch to the units. A uop takes a free slot when it is accepted, waits in
+// a two-entry dispatch buffer until its unit takes it, and keeps the slot until
+// it has both retired and completed. Compute uops are held while any memory
+// slot has an open pre-pass, so only memory slots can be uncommitted and a kill
+// flushes nothing else. Operand requests are gated by the scoreboard in
+// mvu_seq_sb.
 `include "mvu_assert.svh"
 
 module mvu_seq
@@ -84,8 +83,8 @@ module mvu_seq
   slot_mask_t killed_q, killed_d;
   slot_mask_t older_q[NUM_SLOTS];
   slot_mask_t older_d[NUM_SLOTS];
-  // Age rows masked to live slots, kept as registers of their own because
-  // the register file's arbiters decide on them in the same cycle
+  // Live age rows have registers of their own because the register file's
+  // arbiters decide on them in the same cycle.
   slot_mask_t live_older_q[NUM_SLOTS];
   slot_result_t result_q[NUM_SLOTS];
   slot_result_t result_d[NUM_SLOTS];
@@ -101,11 +100,9 @@ module mvu_seq
     end
   end
 
-  // Commit pointer of a table state, and the slots a kill flushes there.
-  // A faulted slot is the pointer and holds dispatch only until the kill that
-  // follows its fault has flushed. It can stay valid after that while it
-  // writes the elements below the fault, and then it must neither hold
-  // dispatch nor cut the retire table at the next kill.
+  // Commit pointer and kill flush of a table state. A faulted slot can stay
+  // valid after its kill while it writes the elements below the fault, and then
+  // it must neither hold dispatch nor cut the retire table at the next kill.
   typedef struct packed {
     commit_ptr_t ptr;
     slot_mask_t  slots;
@@ -138,17 +135,16 @@ module mvu_seq
     result.ptr.valid = open_prepass != '0;
     result.ptr.committed = (pointer & (moved | fault)) != '0;
 
-    // Without a pointer every slot is committed and a kill leaves the table alone
+    // No pointer, nothing flushed
     if (result.ptr.valid) begin
       result.flush = younger | (result.ptr.committed ? '0 : pointer);
     end
     return result;
   endfunction
 
-  // The pointer and the flush leave from registers, computed from the next
-  // table state, because the issue unit, the register file and both memory
-  // units take them deep into their own control. The flush cycle is the cycle
-  // after kill_i. Moves raised in the kill_i cycle are already in moved_d, so
+  // The pointer and the flush are registered from the next table state because
+  // the issue unit, the register file and both memory units use them deep in
+  // their control. Moves raised in the kill_i cycle are already in moved_d, so
   // their slots count as committed.
   pointer_t pointer_d;
   commit_ptr_t commit_ptr_q;
@@ -182,9 +178,9 @@ module mvu_seq
 
   assign disp_slot_o = free_first;
 
-  // Accept from mvu_issue. The ready is a register computed from the next
-  // table state, so it cannot look at the uop. A compute uop therefore also
-  // waits for a clear commit pointer, and mvu_issue applies the same rule.
+  // Accept from mvu_issue. The ready is a register that cannot look at the uop,
+  // so a compute uop also waits for a clear commit pointer (mvu_issue applies
+  // the same rule).
   logic ready_d, ready_q;
   logic uop_is_mem;
   logic disp_fire;
@@ -193,9 +189,7 @@ module mvu_seq
   assign disp_fire = disp_valid_i && ready_q && (uop_is_mem || !commit_ptr_q.valid);
   assign disp_ready_o = ready_q;
 
-  // Dispatch buffer. The offer entry drives the units from registers. The
-  // skid entry takes the uop accepted while the offer waits for a unit that
-  // refuses, so one uop per cycle still gets through when the units accept.
+  // Dispatch buffer, offer and skid
   logic offer_valid_d, offer_valid_q;
   logic [NUM_UNITS-1:0] offer_unit_d, offer_unit_q;
   disp_t offer_d, offer_q;
@@ -232,10 +226,9 @@ module mvu_seq
     end
   end
 
-  // Nothing is offered in the flush cycle. An entry the flush spares is
-  // offered again in the cycle after it. A memory uop is also held while a
-  // pre-pass fault is open, because mvu_lsu_addr has already dropped every
-  // instruction younger than the fault, and the kill that follows flushes it.
+  // Nothing is offered in the flush cycle. A memory uop is also held while a
+  // pre-pass fault is open because mvu_lsu_addr has already dropped every
+  // younger instruction.
   logic fault_next;
 
   assign fault_next = (valid_d & fault_d & ~killed_d) != '0;
@@ -273,11 +266,9 @@ module mvu_seq
   assign moved_set = moved_valid_i ? slot_bit(moved_slot_i) : '0;
   assign flush_set = kill_q ? flush_slots_q : '0;
 
-  // A faulted slot stays until it has seen a kill. While it is in the table it
-  // is the commit pointer, so the kill that follows its trap response flushes
-  // everything younger, including uops that issue decoded but never dispatched.
-  // A slot that already saw a kill found its fault before that kill's done,
-  // and the core sends no second kill for it.
+  // A faulted slot stays until it has seen a kill. As the commit pointer it
+  // makes the kill after its trap flush everything younger, even uops that were
+  // decoded but never dispatched.
   assign release_set = valid_q & (retired_q | retire_set) & (complete_q | complete_set) &
       (~fault_q | killed_q);
 
@@ -323,8 +314,7 @@ module mvu_seq
     end
   end
 
-  // Age matrix, row i holds the slots older than slot i. A new slot is younger
-  // than every slot in the table, and its column is cleared in every row.
+  // Age matrix, row per slot
   always_comb begin
     for (int row = 0; row < NUM_SLOTS; row++) begin
       older_d[row] = older_q[row];
@@ -339,8 +329,7 @@ module mvu_seq
 
   assign pointer_d = pointer_of(valid_d, mem_d, prepass_done_d, fault_d, killed_d, moved_d, older_d);
 
-  // Ready for the next cycle: a free slot, room in the buffer, no flush and no
-  // open fault
+  // Ready for the next cycle
   assign ready_d = !kill_i && !skid_valid_d && !(&valid_d) && !fault_next;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -385,7 +374,7 @@ module mvu_seq
     end
   end
 
-  // Buffer payloads are data only
+  // Buffer payloads, no reset
   always_ff @(posedge clk_i) begin
     if (offer_valid_d && !offer_stays) offer_q <= offer_d;
     if (skid_load) skid_q <= incoming;
@@ -470,8 +459,7 @@ module mvu_seq
     end
   end
 
-  // An offer the unit refuses stays unchanged, except into the flush cycle and
-  // a memory offer when a fault opens
+  // Refused offer stays stable
   logic offer_waits;
   assign offer_waits = unit_disp_valid_o != '0 && !offer_taken && !kill_i &&
       !(fault_next && unit_disp_valid_o[UNIT_LSU]);
@@ -523,7 +511,7 @@ module mvu_seq
   `MVU_ASSERT(OfferOfEntry, unit_disp_valid_o == offer_expected, clk_i, rst_ni)
   `MVU_ASSERT(OfferHeld, offer_waits |=> $stable({unit_disp_valid_o, unit_disp_o}), clk_i, rst_ni)
 
-  // Slot events arrive for live slots only
+  // Slot events on live slots
   `MVU_ASSERT(RetireLiveSlot,
               retire_valid_i |-> valid_q[retire_slot_i] && !retired_q[retire_slot_i], clk_i, rst_ni)
   `MVU_ASSERT(CompleteLiveSlot, (complete_set & ~(valid_q & ~complete_q)) == '0, clk_i, rst_ni)

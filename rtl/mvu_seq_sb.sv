@@ -1,8 +1,7 @@
 // Chaining scoreboard of the sequencer. Every slot keeps a mask of the groups
-// it still has to write and a mask of the groups it still has to read. Each
-// cycle we fold the masks of all older slots into two per-slot hazard vectors,
-// so an operand request needs only a lookup by slot and group. Requests pass
-// to the register file unchanged, each only once its groups are clear.
+// it still has to write and of those it still has to read. Each cycle we fold
+// the masks of all older slots into two hazard vectors per slot, so an operand
+// request needs only a lookup by slot and group.
 `include "mvu_assert.svh"
 
 module mvu_seq_sb
@@ -14,7 +13,7 @@ module mvu_seq_sb
   input logic rst_ni,
   // verilator lint_on SYNCASYNCNET
 
-  // Slot table, present and next state
+  // Slot table, now and next
   input logic [NUM_SLOTS-1:0] slot_valid_q_i,
   input logic [NUM_SLOTS-1:0] slot_older_q_i[NUM_SLOTS],
   input logic [NUM_SLOTS-1:0] slot_valid_d_i,
@@ -49,7 +48,7 @@ module mvu_seq_sb
   group_mask_t reading_q[NUM_SLOTS];
   group_mask_t reading_d[NUM_SLOTS];
 
-  // Hazard vectors over the older slots of each slot
+  // Hazards over older slots
   group_mask_t write_block_q[NUM_SLOTS];
   group_mask_t write_block_d[NUM_SLOTS];
   group_mask_t read_block_q[NUM_SLOTS];
@@ -73,7 +72,7 @@ module mvu_seq_sb
         end
       end
 
-      // A completed slot has written and read everything it ever will
+      // Completed slot clears both masks
       if (complete_set_i[slot]) begin
         unwritten_d[slot] = '0;
         reading_d[slot]   = '0;
@@ -138,8 +137,8 @@ module mvu_seq_sb
           (rq_i[rq].dst_valid &&
            (unwritten_older[rq_i[rq].dst_group] || reading_older[rq_i[rq].dst_group]));
 
-      // Held back in the kill cycle, because the register file flushes the slot
-      // in that same cycle and must not take new work for it
+      // Held back in the kill cycle because the register file flushes the slot
+      // in that same cycle.
       vrf_rq_valid_o[rq] = rq_valid_i[rq] && !hazard[rq] && !flush_set_i[rq_i[rq].slot];
       rq_ready_o[rq] = vrf_rq_valid_o[rq] && vrf_rq_ready_i[rq];
       vrf_rq_o[rq] = rq_i[rq];
@@ -147,7 +146,7 @@ module mvu_seq_sb
   end
 
 `ifndef SYNTHESIS
-  // Hazards recomputed from the slot masks, without the folded vectors
+  // Hazards recomputed without folding
   group_mask_t write_block_now[NUM_SLOTS];
   group_mask_t read_block_now[NUM_SLOTS];
   logic [NUM_RQ-1:0] forward_hazard;
