@@ -1,11 +1,10 @@
-// Address unit of the load-store path. Memory instructions are taken in
-// program order and first run a translation pre-pass in mvu_lsu_addr_walk,
-// which asks the TLB once per page touched and keeps every page run in the
-// translation buffer. Strided, indexed and segment accesses keep one entry
-// per active field element there instead. Here the entries resolve in order
-// into pre-pass results, and mvu_lsu_addr_send turns resolved entries into
-// physical byte runs for mvu_lsu_data, so the data phase never asks the TLB
-// again and never reads an index.
+// Address unit of the load-store path. Memory instructions are taken in program
+// order and first run a translation pre-pass in mvu_lsu_addr_walk, which asks
+// the TLB once per page and keeps each page run (or each active field element
+// of a strided, indexed or segment access) in the translation buffer. Here the
+// entries resolve in order into pre-pass results, and mvu_lsu_addr_send turns
+// them into physical byte runs for mvu_lsu_data, so the data phase never asks
+// the TLB again and never reads an index.
 `include "mvu_assert.svh"
 
 module mvu_lsu_addr
@@ -38,7 +37,7 @@ module mvu_lsu_addr
     output logic     prepass_valid_o,
     output prepass_t prepass_o,
 
-    // Pre-pass mask reads, which use the mask and tag of an operand only
+    // Pre-pass mask reads
     output logic    px_rq_valid_o,
     input  logic    px_rq_ready_i,
     output op_req_t px_rq_o,
@@ -51,9 +50,9 @@ module mvu_lsu_addr
     // Data-phase index and mask reads
     output logic    dx_rq_valid_o,
     /* verilator lint_off UNUSEDSIGNAL */
-    // The data phase works from the addresses the pre-pass kept, so this
-    // requester stays idle and index and mask groups are released for WAR
-    // at completion
+    // The data phase works from the addresses kept by the pre-pass, so this
+    // requester stays idle and index and mask groups are released for WAR at
+    // completion.
     input  logic    dx_rq_ready_i,
     output op_req_t dx_rq_o,
     input  logic    dx_opnd_valid_i,
@@ -84,7 +83,7 @@ module mvu_lsu_addr
     return flush.valid && flush.slots[slot];
   endfunction
 
-  // Position of a field element: element index above the field bits
+  // Field element position
   function automatic logic [1:0] field_bits(input logic [2:0] nf);
     if (nf == 3'd0) return 2'd0;
     if (nf == 3'd1) return 2'd1;
@@ -102,7 +101,7 @@ module mvu_lsu_addr
   logic [InsnDepth-1:0] insn_sent_q;
   logic [InsnDepth-1:0] insn_closed_q;
 
-  // Access kind, beside the instruction table
+  // Access kind per instruction
   logic [InsnDepth-1:0] insn_elem_q;
   logic [InsnDepth-1:0] insn_indexed_q;
   logic [InsnDepth-1:0] insn_ordered_q;
@@ -158,19 +157,16 @@ module mvu_lsu_addr
   logic signed [3:0] new_emul;
   logic [XLEN-1:0] new_stride;
 
-  // The ready leaves from a register, so a micro-op can still be taken in
-  // the cycle a fault resolves or in a flush cycle. One taken with a fault is
-  // younger than the fault and is taken dead, and the kill of that fault
-  // flushes it. The ready drops in the next cycle, as the sequencer only
-  // stops dispatch once it has the fault.
+  // The ready is a register, so a uop can still be taken in the cycle a fault
+  // resolves or in a flush cycle. Such a uop is younger than the fault and is
+  // taken dead, and the kill of that fault flushes it.
   logic disp_ready_q;
   logic [InsnPtrW-1:0] insn_count_d;
 
   assign disp_ready_o = rst_ni && disp_ready_q;
   assign accept = disp_valid_i && disp_ready_o;
 
-  // Strided, indexed and segment accesses go element by element. Indexed data
-  // has the width SEW, and a field takes EMUL registers, or one at fractional EMUL.
+  // Element-wise access kinds
   assign new_indexed = disp_i.uop.mem.mop inside {MOP_INDEX_U, MOP_INDEX_O};
   assign new_elem = disp_i.uop.mem.mop != MOP_UNIT ||
       (disp_i.uop.mem.umop != UMOP_WHOLE && disp_i.uop.mem.nf != '0);
@@ -246,7 +242,7 @@ module mvu_lsu_addr
       .px_opnd_i       (px_opnd_i)
   );
 
-  // Translation responses, matched in request order
+  // TLB responses in request order
   tb_idx_t rsp_idx;
   logic [TlbCountW-1:0] rsp_count;
   logic rsp_fifo_valid;
@@ -268,7 +264,7 @@ module mvu_lsu_addr
       .count_o     (rsp_count)
   );
 
-  // Resolution, one run per cycle in order
+  // Resolution, one run per cycle
   tb_idx_t   res_idx;
   // Only some fields are used here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -284,7 +280,7 @@ module mvu_lsu_addr
   logic pp_valid;
   prepass_t pp;
 
-  // A run resolves in the cycle its translation arrives
+  // A run resolves in the cycle its translation arrives.
   assign res_idx = tb_res_q[TbIdxW-1:0];
   assign res_entry = tb_q[res_idx];
   assign res_insn = insn_q[res_entry.insn];
@@ -347,7 +343,7 @@ module mvu_lsu_addr
 
   assign fault_now = pp_valid && pp.kind == PP_FAULT;
 
-  // Younger instructions than a trapping one never move; the kill flushes them
+  // Younger than the fault
   logic [InsnDepth-1:0] younger_than_fault;
   insn_ptr_t fault_distance;
 
@@ -395,8 +391,7 @@ module mvu_lsu_addr
       .txn_o          (txn_o)
   );
 
-  // Mask and index prefetch, one word of 32 elements or one index group per
-  // request
+  // Mask and index prefetch
   insn_idx_t mask_idx;
   // Only some fields are used here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -420,12 +415,11 @@ module mvu_lsu_addr
   ) || mask_insn.vstart >= mask_insn.vl || (walk_ptr - insn_head_q) > (mask_ptr_q - insn_head_q);
   assign mask_issue = mask_active && !mask_skip && (!px_rq_valid_q || px_rq_ready_i);
 
-  // Early end of an instruction
-  // A run that ends its instruction waits while an operand request of that
-  // slot is presented or being issued, because the slot completes with the
-  // run's result and the request must be gone by then. The instruction stops
-  // its prefetch and walk at once, and the walker drops the words that were
-  // still owed to it, which lets the request be taken.
+  // Early end of an instruction. A run that ends its instruction waits while an
+  // operand request of that slot is presented or being issued, because the slot
+  // completes with the run's result. The instruction stops its prefetch and
+  // walk at once, so the walker drops the words still owed and the request can
+  // be taken.
   assign res_ends = res_ready && !res_dead && (res_fault || res_entry.kind == TB_EMPTY);
   assign res_hold = res_ends &&
       ((px_rq_valid_q && px_rq_q.slot == res_insn.slot) ||
@@ -499,8 +493,8 @@ module mvu_lsu_addr
     end
   end
 
-  // The first element's address is added up at dispatch, which keeps a 64-bit
-  // add out of the walker
+  // The first element's address is summed at dispatch to keep a 64-bit add out
+  // of the walker.
   always_ff @(posedge clk_i) begin
     if (accept) begin
       insn_q[insn_tail_q[InsnIdxW-1:0]] <= new_insn;
@@ -563,7 +557,7 @@ module mvu_lsu_addr
     end
   end
 
-  // Translation of the page that the next following entries share
+  // Shared page translation
   always_ff @(posedge clk_i) begin
     if (res_go && res_entry.kind == TB_PAGE && !res_follow) begin
       follow_ppn_q  <= res_rsp_now ? tlb_rsp_i.ppn : res_entry.ppn;
@@ -604,7 +598,8 @@ module mvu_lsu_addr
         prepass_q <= pp;
       end
 
-      // A request of a flushed slot is withdrawn, as the sequencer drops that slot
+      // A request of a flushed slot is withdrawn because the sequencer drops
+      // that slot.
       if (mask_issue) begin
         px_rq_valid_q <= 1'b1;
         px_rq_q <= '0;
@@ -631,8 +626,8 @@ module mvu_lsu_addr
     end
   end
 
-  // A kill waits for every translation still owed, including those of a
-  // pre-pass that has stopped at a fault
+  // A kill waits for every translation still owed, also those of a pre-pass
+  // that stopped at a fault.
   logic kill_busy_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -1,9 +1,8 @@
 // Element stepper of the pre-pass walker for strided, indexed and segment
 // accesses. We hold the address of the current segment (base + i x stride, or
-// base + index[i]) and hand the walker one field element per cycle, in element
-// order and field order inside a segment, with its address and mask bit. A
-// resumed strided access first multiplies vstart by the stride, one bit per
-// cycle, and index and mask bits come from the walker's operand queue.
+// base + index[i]) and hand the walker one field element per cycle with its
+// address and mask bit. A resumed strided access first multiplies vstart by the
+// stride, one bit per cycle.
 `include "mvu_assert.svh"
 
 module mvu_lsu_addr_elem
@@ -28,7 +27,7 @@ module mvu_lsu_addr_elem
     input logic  [     VL_W-1:0] vstart_i,
     input logic  [     VL_W-1:0] vl_i,
 
-    // Operand queue head: tag, chunk number, mask bits and index group
+    // Operand queue head
     input  logic                   chunk_valid_i,
     input  logic [  LSU_TAG_W-1:0] chunk_tag_i,
     input  logic [     ChunkW-1:0] chunk_num_i,
@@ -47,7 +46,7 @@ module mvu_lsu_addr_elem
 
   localparam int unsigned ElemOffsetW = $clog2(MASK_STEP_W);
 
-  // Position of a field element: element index above the field bits
+  // Field element position
   function automatic logic [1:0] field_bits(input logic [2:0] nf);
     if (nf == 3'd0) return 2'd0;
     if (nf == 3'd1) return 2'd1;
@@ -81,9 +80,9 @@ module mvu_lsu_addr_elem
   logic [MASK_STEP_W-1:0] chunk_mask_q;
   logic [GROUP_W-1:0] chunk_index_q;
 
-  // Chunks are index groups for indexed accesses and mask words otherwise. A
-  // head of another tag is dropped only while we wait for a chunk, since it
-  // may belong to the next instruction once we hold our last one.
+  // Chunk intake. A head of another tag is dropped only while we wait for a
+  // chunk, because once we hold our last chunk it may belong to the next
+  // instruction.
   logic need_chunk;
   logic [2:0] chunk_shift;
   logic [ChunkW-1:0] cur_chunk, next_chunk;

@@ -1,13 +1,9 @@
-// Data-phase engine of the address unit. We take translation buffer runs
-// from the head in order once they have resolved, drop those of dead or
-// flushed instructions and turn the rest into physical byte runs for
-// mvu_lsu_data, one per field element for strided and indexed accesses. The
-// field elements of a unit-stride segment access are joined into one run
-// while they stay physically contiguous, for at most 16 lines and never past
-// a 4 KiB boundary, so its read or write bursts are those of a unit-stride
-// access of the same bytes. The head
-// may be the run resolving in this cycle, in which case its translation is
-// taken straight from the resolution.
+// Data-phase engine of the address unit. We take resolved translation buffer
+// runs from the head in order, drop those of dead or flushed instructions and
+// turn the rest into physical byte runs for mvu_lsu_data. The field elements of
+// a unit-stride segment access are joined into one run while they stay
+// physically contiguous, for at most 16 lines and never past a 4 KiB boundary,
+// so its bursts match those of a unit-stride access of the same bytes.
 `include "mvu_assert.svh"
 
 module mvu_lsu_addr_send
@@ -43,7 +39,7 @@ module mvu_lsu_addr_send
     input logic        [ PPN_W-1:0] res_ppn_i,
     input logic                     res_huge_i,
 
-    // Head run leaving the buffer, and the last run of an instruction sent
+    // Head run and last run sent
     output logic              send_o,
     output logic [SLOT_W-1:0] send_insn_o,
     output logic              close_o,
@@ -92,7 +88,7 @@ module mvu_lsu_addr_send
   mem_txn_t txn_new;
 
   // The head run may be the one resolving in this cycle, with its translation
-  // still on the response port
+  // still on the response port.
   assign head_tb_idx = tb_head_q[TbIdxW-1:0];
   assign head_entry = tb_i[head_tb_idx];
   assign head_insn = insn_i[head_entry.insn];
@@ -106,7 +102,7 @@ module mvu_lsu_addr_send
       flush_i, head_insn.slot
   ));
 
-  // Field element of an element run: element index above the field bits
+  // Field element position
   logic head_elem, head_seg;
   logic [1:0] head_field_bits;
   logic [VL_W-1:0] head_index;
@@ -172,12 +168,12 @@ module mvu_lsu_addr_send
   assign out_free = !txn_valid_q || txn_ready_i;
   assign new_end = txn_new.addr + PADDR_W'(txn_new.nbytes);
 
-  // A joined run ends at the line where a unit-stride burst would end
+  // Join ends at burst boundaries
   assign start_full = txn_new.last || new_end[11:0] == '0;
   assign join_full = start_full || (new_end[4:0] == '0 && new_end[9:5] - join_q.addr[9:5] == 5'd16);
   assign join_dead = insn_dead_i[join_insn_q] || slot_flushed(flush_i, join_q.slot);
 
-  // A closing run folds into the joined run of its instruction
+  // Fold closing run into join
   always_comb begin
     logic same;
     same = join_valid_q && !join_full_q && !join_dead && join_insn_q == head_entry.insn;
@@ -232,9 +228,9 @@ module mvu_lsu_addr_send
     end
   end
 
-  // Run to the data unit. The data unit takes runs through a registered
-  // ready, so a run of a flushed slot is withdrawn here rather than left to
-  // be taken in the flush cycle.
+  // Run to the data unit. The data unit takes runs through a registered ready,
+  // so a run of a flushed slot is withdrawn here rather than taken in the flush
+  // cycle.
   logic txn_flushed;
 
   assign txn_flushed = slot_flushed(flush_i, txn_q.slot);

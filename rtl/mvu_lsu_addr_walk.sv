@@ -1,11 +1,10 @@
 // Translation pre-pass walker of the address unit, in two stages. The step
-// stage takes one instruction at a time and cuts its active elements into
-// steps, a 4 KiB page or a mask word each for unit-stride accesses and one
-// field element each for strided, indexed and segment accesses. The decide
-// stage places every step in the translation buffer, opening a page run and
-// asking the TLB once per page touched, or growing the open run while steps
-// stay on its page. A field element on the page of the one before gets an
-// entry of its own that follows that page's translation.
+// stage cuts the active elements of one instruction at a time into steps, a
+// 4 KiB page or a mask word each for unit-stride accesses and one field
+// element each otherwise. The decide stage places every step in the translation
+// buffer, opening a page run and asking the TLB once per page, or growing the
+// open run while steps stay on its page. A field element on the page of the one
+// before gets an entry of its own that follows that page's translation.
 `include "mvu_assert.svh"
 
 module mvu_lsu_addr_walk
@@ -60,8 +59,7 @@ module mvu_lsu_addr_walk
     input  logic     tlb_req_ready_i,
     output tlb_req_t tlb_req_o,
 
-    // Mask words and index groups, which use the first operand, the mask
-    // and the tag of an operand only
+    // Mask words and index groups
     input  logic  px_opnd_valid_i,
     output logic  px_opnd_ready_o,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -87,8 +85,7 @@ module mvu_lsu_addr_walk
     logic [GROUP_W-1:0]     index;
   } word_t;
 
-  // One step of one instruction. Every element of a step starts inside the
-  // page of its first element, so the step carries that page and offset.
+  // One step of one instruction
   typedef struct packed {
     insn_idx_t              insn;
     logic [SLOT_W-1:0]      slot;
@@ -110,8 +107,8 @@ module mvu_lsu_addr_walk
     return flush.valid && flush.slots[slot];
   endfunction
 
-  // Mask words queue here, and the operand ready is the queue's room
-  // registered a cycle ahead, so it leaves the unit from a register
+  // Mask word queue. The operand ready is the queue's room registered a cycle
+  // ahead, so it leaves the unit from a register.
   logic word_push_ready, word_valid, word_pop, word_push;
   logic word_ready_q;
   logic [1:0] word_count, word_count_d;
@@ -179,11 +176,9 @@ module mvu_lsu_addr_walk
   logic [VPN_W-1:0] cur_page;
   logic [OffsetW-1:0] cur_offset;
 
-  // Copy of the step instruction
-  // We read the table into flops, at the step pointer or at the entry after
-  // it when the pointer moves, to keep the table mux off the element address
-  // path. Entries never change once written, and a new entry reaches the
-  // step stage one cycle later than it did without the copy.
+  // Copy of the step instruction. We read the table into flops to keep the
+  // table mux off the element address path, so a new entry reaches the step
+  // stage one cycle later.
   lsu_insn_t copy_insn_q;
   logic [XLEN-1:0] copy_start_q, copy_stride_q;
   logic copy_valid_q, copy_elem_q, copy_indexed_q;
@@ -248,8 +243,8 @@ module mvu_lsu_addr_walk
   step_t step_new;
   logic emit, abandon, step_take;
 
-  // An element that straddles the page end still counts to this page; it is
-  // misaligned, so it traps before anything is translated
+  // An element that straddles the page end counts to this page because it is
+  // misaligned and traps before anything is translated.
   always_comb begin
     offset_left = ~cur_offset;
     page_end = SpanW'(cur_elem) + SpanW'(offset_left >> step_insn.eew) + 1'b1;
@@ -265,7 +260,7 @@ module mvu_lsu_addr_walk
 
   assign step_len   = step_end - cur_elem;
   assign offset_sum = (OffsetW + 1)'(cur_offset) + ((OffsetW + 1)'(step_len) << step_insn.eew);
-  // Field elements of strided, indexed and segment accesses
+  // Field elements
   logic elem_live, elem_restart, elem_valid, elem_active, elem_last, elem_pop;
   logic elem_misaligned;
   logic [VL_W-1:0] elem_pos;
@@ -308,7 +303,7 @@ module mvu_lsu_addr_walk
   assign step_last = step_insn_dead || step_empty ||
       (step_elem ? elem_last : step_end == step_insn.vl);
 
-  // Mask word of the step, tagged {instruction tag, word}
+  // Step mask word, tagged {tag, word}
   assign need_word = step_active && !step_elem && !step_insn_dead && !step_empty &&
       step_insn.masked;
   assign word_stale = need_word && word_valid && word_head.tag != step_insn.tag;
@@ -353,7 +348,7 @@ module mvu_lsu_addr_walk
       (step_insn_dead || step_empty || (step_elem ? elem_valid : (!step_insn.masked || word_ready)));
 
   // Words of an instruction that ended early can still arrive after the walk
-  // has moved on, so a word older than the step instruction is dropped here
+  // has moved on, so a word older than the step instruction is dropped.
   logic [LSU_TAG_W-1:0] word_age;
   logic word_old;
 
@@ -414,8 +409,8 @@ module mvu_lsu_addr_walk
   assign same_4k = rec_open_q && step_q.page == rec_page_q;
   assign same_2m = rec_open_q && step_q.page[VPN_W-1-:HugeVpnW] == rec_page_q[VPN_W-1-:HugeVpnW];
 
-  // Field elements follow a 4 KiB page only, as the entry that asked may
-  // have left the buffer by the time its translation would be read here
+  // Field elements follow a 4 KiB page only because the entry that asked may
+  // have left the buffer by the time its translation would be read here.
   assign in_rec = same_4k || (!step_q.elem && same_2m && rec_translated && rec_huge);
   assign must_wait = !step_q.elem && same_2m && !same_4k && !rec_translated;
   assign tlb_slot_free = (!tlb_req_valid_q || tlb_req_ready_i) && tlb_room_i;
@@ -442,7 +437,7 @@ module mvu_lsu_addr_walk
         walk_action = WALK_SKIP;
         walk_next_insn = 1'b1;
       end else if (step_q.no_active) begin
-        // Nothing active at all closes the instruction with an empty run
+        // No active elements, empty run
         if (!step_q.last || has_rec_q) begin
           walk_action = WALK_STEP;
           walk_next_insn = step_q.last;
@@ -470,7 +465,7 @@ module mvu_lsu_addr_walk
     end
   end
 
-  // The step stage drops the rest of an instruction that ends early here
+  // Early end drops the rest
   assign abandon   = walk_next_insn && !step_q.last;
   assign step_take = !step_valid_q || walk_action != WALK_IDLE;
 
