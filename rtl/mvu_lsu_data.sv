@@ -1,23 +1,23 @@
-// Data unit of the load-store path, the block's AXI4 master. Physical runs
+// Data unit of the load-store path and the block's AXI4 master. Physical runs
 // from mvu_lsu_addr go to the load side or the store side, which keep up to
 // four instructions each in flight and order themselves against each other by
-// physical byte range. Here we also report first moves a cycle ahead of their
-// grant, pick one completion per cycle and keep the bus error interrupt.
+// physical byte range. We also report first moves a cycle ahead of their grant,
+// pick one completion per cycle and keep the bus error interrupt.
 `include "mvu_assert.svh"
 
 module mvu_lsu_data
   import mvu_pkg::*;
 #(
     parameter int unsigned ROB_DEPTH = 64,
-    // A load run waits in the run ring from intake until its data is merged,
-    // and in the issue ring only until its bursts are asked
+    // A load run stays in the run ring until its data is merged, and in the
+    // issue ring until its bursts are asked.
     parameter int unsigned RUN_DEPTH = 32,
     parameter int unsigned ISSUE_DEPTH = 8,
-    // Group ranges waiting for their write permission requests
+    // Ranges awaiting write permission
     parameter int unsigned PERM_DEPTH = 8,
-    // A store run leaves once its beats are assembled, so the store side
-    // needs fewer runs than the load side, whose runs wait for their data.
-    // Its issue ring lets the bursts run ahead of the data reads.
+    // A store run leaves once its beats are assembled, so the store side needs
+    // fewer runs than the load side. Its issue ring lets the bursts run ahead
+    // of the data reads.
     parameter int unsigned STORE_RUN_DEPTH = 16,
     parameter int unsigned STORE_ISSUE_DEPTH = 8,
     parameter int unsigned MAX_READ_BEATS = 16,
@@ -28,7 +28,7 @@ module mvu_lsu_data
     /* verilator lint_off SYNCASYNCNET */
     input logic   rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    // The core's kill, a cycle ahead of the flush
+    // Kill, ahead of the flush
     input logic   kill_i,
     input flush_t flush_i,
 
@@ -96,7 +96,7 @@ module mvu_lsu_data
 
   localparam int unsigned WriteSpans = 2;
 
-  // Intake; a run of a slot flushed in this cycle is taken and dropped
+  // Intake. A run of a slot flushed in this cycle is taken and dropped.
   logic run_valid, run_ready, run_drop, run_held;
   mem_txn_t run;
   logic load_run_valid, load_run_ready;
@@ -122,9 +122,8 @@ module mvu_lsu_data
   assign store_run_valid = run_valid && !run_drop && run.store;
   assign run_ready = run.store ? store_run_ready : load_run_ready;
 
-  // Operands of the load write permissions and the store data. The skids
-  // keep only the fields that the two sides read, because a unit is
-  // synthesized with its hierarchy kept and unused skid bits would stay.
+  // Skid payloads keep only the fields the two sides read because the unit is
+  // synthesized with its hierarchy kept, where unused skid bits would stay.
   typedef struct packed {
     logic [SLOT_W-1:0]      slot;
     logic [CTX_W-1:0]       ctx;
@@ -192,7 +191,7 @@ module mvu_lsu_data
     sd_opnd.mask = sd_held.mask;
   end
 
-  // The register file drops the operands of flushed slots, and so do we
+  // Drop operands of flushed slots
   assign lw_drop = lw_valid && flush_i.valid && flush_i.slots[lw_held.slot];
   assign sd_drop = sd_valid && flush_i.valid && flush_i.slots[sd_held.slot];
 
@@ -313,11 +312,10 @@ module mvu_lsu_data
       .idle_o         (store_idle)
   );
 
-  // First moves. Each side reports its first move from a register, a cycle
-  // ahead of the grant, so the sequencer counts the slot as moved in the
-  // cycle the burst is granted, one cycle before its valid shows at the port.
-  // No report goes out in the kill_i cycle, because the flush after it counts
-  // only the reports up to that cycle, and none in the flush cycle.
+  // First moves. Each side reports its first move from a register a cycle ahead
+  // of the grant, so the sequencer counts the slot as moved in the cycle the
+  // burst is granted. No report goes out in the kill_i cycle, because the flush
+  // after it counts only the reports up to that cycle, nor in the flush cycle.
   logic report_hold, report_load, report_store;
   logic load_told_q, store_told_q;
   logic [SLOT_W-1:0] load_told_slot_q, store_told_slot_q;
@@ -328,7 +326,7 @@ module mvu_lsu_data
   assign report_load = load_move_req && !load_told_q && !report_hold;
   assign report_store = store_move_req && !store_told_q && !report_load && !report_hold;
 
-  // The flush cycle holds first moves too, though a reported slot is never flushed
+  // Flush cycle holds first moves
   assign load_move_grant = load_move_req && load_told_q && load_told_slot_q == load_move_slot &&
       !flush_i.valid;
   assign store_move_grant = store_move_req && store_told_q &&
@@ -375,7 +373,7 @@ module mvu_lsu_data
       cpl_valid_q <= 1'b0;
       cpl_q <= '0;
     end else begin
-      // A load or store completes with no flags and no scalar result
+      // No flags, no scalar result
       cpl_valid_q <= load_cpl_grant || store_cpl_grant;
       cpl_q <= '0;
       cpl_q.slot <= load_cpl_grant ? load_cpl_slot : store_cpl_slot;
@@ -420,7 +418,7 @@ module mvu_lsu_data
   assign bus_err_addr_o = load_addr_next_q ? load_err_addr : irq_addr_q;
   assign idle_o = load_idle && store_idle && !cpl_valid_q && !run_held && !moved_valid_q;
 
-  // A run of a flushed slot may be withdrawn
+  // Flushed runs may be withdrawn
   `MVU_ASSERT(
       TxnStable,
       txn_valid_i && !txn_ready_o && !(flush_i.valid && flush_i.slots[txn_i.slot]) |=> txn_valid_i && $stable

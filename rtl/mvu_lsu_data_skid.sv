@@ -1,7 +1,4 @@
-// Skid register in front of a unit input, so that the input's ready leaves
-// from a register. A transfer passes straight through while the register is
-// empty and lands in it when the consumer does not take it. The ready is low
-// in the first cycle after reset, since it is the registered room.
+// Skid register that gives a unit input a registered ready
 `include "mvu_assert.svh"
 
 module mvu_lsu_data_skid #(
@@ -18,7 +15,7 @@ module mvu_lsu_data_skid #(
     input  logic  out_ready_i,
     output data_t out_data_o,
 
-    // Throws away the transfer on the output as if it were taken
+    // Drop output as if taken
     input logic drop_i,
 
     output logic full_o
