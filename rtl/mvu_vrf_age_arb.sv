@@ -1,6 +1,4 @@
-// Oldest-slot-first pick for several resources at once, lower index on a tie.
-// A requester that yields on a resource gives way there to every one that
-// does not.
+// Oldest-slot-first pick for several resources, with yield classes
 `include "mvu_assert.svh"
 
 module mvu_vrf_age_arb
@@ -22,10 +20,9 @@ module mvu_vrf_age_arb
   logic [  NUM_REQ-1:0] age_beaten[NUM_REQ];
   logic [  NUM_REQ-1:0] beaten_by [NUM_RES] [NUM_REQ];
 
-  // Requester order by age, shared by every resource: q beats r when its
-  // slot is older, or when neither slot claims to be older and q has the
-  // lower index. Even an inconsistent age matrix then never gives two
-  // winners, at worst none.
+  // Requester order by age, lower index when neither slot claims to be older.
+  // Even an inconsistent age matrix then never gives two winners, at worst
+  // none.
   always_comb begin
     for (int r = 0; r < NUM_REQ; r++) begin
       older_row[r] = slot_older_i[slot_i[r]];
@@ -38,7 +35,7 @@ module mvu_vrf_age_arb
     end
   end
 
-  // Winners per resource, age order within one yield class
+  // Winners per resource
   always_comb begin
     for (int res = 0; res < NUM_RES; res++) begin
       for (int r = 0; r < NUM_REQ; r++) begin

@@ -15,7 +15,7 @@ module mvu_vrf_collect
   parameter logic [NumOpnds-1:0] READS = {NumOpnds{1'b1}},
   parameter logic [NumOpnds-1:0][1:0] MAX_RATIO = {NumOpnds{2'd3}},
   parameter logic [NumOpnds-1:0][2:0] DEPTH = {NumOpnds{3'd2}},
-  // Operands that may copy their group from their own queue
+  // Operands copying from own queue
   parameter logic [NumOpnds-1:0] COPY = {NumOpnds{1'b0}},
   parameter bit MASK = 1'b1,
   localparam int unsigned NumRead = 32'(READS[0]) + 32'(READS[1]) + 32'(READS[2]),
@@ -79,15 +79,14 @@ module mvu_vrf_collect
     return depth;
   endfunction
 
-  // One position more than the deepest operand queue, so a request can be
-  // taken every cycle while rq_ready is registered
+  // One position more than the deepest operand queue, so a request can be taken
+  // every cycle while rq_ready is registered.
   localparam int unsigned Positions = deepest() + 1;
   localparam int unsigned PosW = $clog2(Positions + 1);
-  // A pushed position has passed every operand, so it sits in the shallowest
-  // queue. A row without operands pushes any position.
+  // Mask depth, shallowest queue
   localparam int unsigned MaskDepth = shallowest(Positions);
   localparam int unsigned KeyW = PosW + 2;
-  // A copy takes one of the two oldest entries
+  // Copy sources
   localparam int unsigned CopySources = 2;
   localparam int unsigned CopyDataW = (COPY != '0) ? GROUP_W : 1;
   localparam int unsigned GroupShift = $clog2(GROUP_W);
@@ -187,12 +186,9 @@ module mvu_vrf_collect
     end
   end
 
-  // Operand walkers. Each operand of the row takes the positions in order,
-  // one per cycle, reading the banks for its own selector or passing a
-  // position it has no read for. A walker reads only into a free entry of
-  // its queue. The unit's opnd_ready arrives late, so bids count on the head
-  // leaving and a grant that finds no room is dropped. A position flushed in
-  // this cycle may still take its read, because the flush stays off the bid
+  // Operand walkers. The unit's opnd_ready arrives late, so bids count on the
+  // head leaving and a grant that finds no room is dropped. A position flushed
+  // in this cycle may still take its read because the flush is kept off the bid
   // path for timing, and the data goes to a dead entry.
   for (genvar opnd = 0; opnd < NumOpnds; opnd++) begin : g_walk
     if (READS[opnd]) begin : g_read
@@ -249,11 +245,10 @@ module mvu_vrf_collect
     end
   end
 
-  // Own bank conflicts. Only the group of the lowest key bids on a shared
-  // bank, and every operand that names it shares its read. An operand's key
-  // is twice its position plus three on the first group of a register, with
-  // the operand index below it, so the order holds among three walkers too.
-  // All pairs are compared at once to keep the bids shallow.
+  // Own bank conflicts. Only the group of the lowest key bids on a shared bank,
+  // and every operand that names it shares the read. A key is twice the
+  // position plus three on the first group of a register, with the operand
+  // index below, so the order holds among three walkers too.
   always_comb begin
     for (int opnd = 0; opnd < NumOpnds; opnd++) begin
       rank[opnd] = {walk_key[opnd], 2'(opnd)};
@@ -268,8 +263,7 @@ module mvu_vrf_collect
       need_o[opnd] = candidate[opnd];
       need_group_o[opnd] = walk_sel[opnd].group;
       for (int other = 0; other < NumOpnds; other++) begin
-        // The group of opnd keeps the bank when one of its operands ranks
-        // below the rival
+        // Bank kept by lower rank
         logic kept;
         kept = 1'b0;
         for (int mate = 0; mate < NumOpnds; mate++) begin
@@ -283,8 +277,7 @@ module mvu_vrf_collect
     end
   end
 
-  // A position is pushed once every walker has passed it, and its fills land
-  // in the same cycle. Pushes go in order, one per cycle.
+  // Push once every walker passed
   always_comb begin
     for (int opnd = 0; opnd < NumOpnds; opnd++) begin
       passed[opnd] = !READS[opnd] || ptr[opnd] > vis_q;
@@ -298,11 +291,10 @@ module mvu_vrf_collect
   assign push_live   = push && !dead_q[vis_at] && !slot_flushed(vis_req.slot);
   assign push_pos    = vis_q - PosW'(pop);
 
-  // The oldest step still collecting bids for the requester
+  // Oldest step still collecting bids
   assign head_slot_o = vis_q < occ_q ? vis_req.slot : rq_i.slot;
 
-  // Position contents move down with every pop, and a request lands behind
-  // the last one. Dead marks keep flushed positions from being presented.
+  // Position shift and intake
   always_comb begin
     for (int pos = 0; pos < Positions; pos++) begin
       if (pop && pos + 1 < Positions) begin
@@ -318,8 +310,8 @@ module mvu_vrf_collect
   assign vis_d      = vis_q + PosW'(push) - PosW'(pop);
   assign rq_ready_d = 32'(occ_d) < Positions;
 
-  // The operand valid leaves from a register, because every unit takes it
-  // deep into its pipeline control
+  // The operand valid is registered because every unit takes it deep into its
+  // pipeline control.
   assign opnd_valid_d = vis_d != '0 && !dead_d[0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -352,9 +344,7 @@ module mvu_vrf_collect
 
   assign rq_ready_o = rq_ready_q;
 
-  // Operand fills. A read is spread and written into its entry in the cycle
-  // after its grant, and a reused group is spread from the last read of the
-  // same operand. An operand the request leaves out is cleared.
+  // Operand fills
   for (genvar opnd = 0; opnd < NumOpnds; opnd++) begin : g_fill
     if (READS[opnd]) begin : g_read
       logic                 fill_q;
@@ -371,8 +361,8 @@ module mvu_vrf_collect
         end
       end
 
-      // Taken every cycle and used only after a pass, which keeps the grant
-      // off their inputs
+      // Taken every cycle and used only after a pass to keep the grant off
+      // their inputs.
       always_ff @(posedge clk_i) begin
         fill_read_q <= wants_read[opnd] && !copy_hit[opnd];
         fill_zero_q <= !live[opnd] || !walk_sel[opnd].valid;
@@ -386,16 +376,11 @@ module mvu_vrf_collect
         end
       end
 
-      // Copies. A walker takes its group from one of the two oldest entries
-      // of its own queue instead of the banks when that entry holds a plain
-      // read of it. The word passes through the reuse register and lands in
-      // the next cycle like a read. A vs2 shared by the instructions of a
-      // kernel comes back within the queue at LMUL 2 and below, so it stops
-      // reading the banks and leaves them to the accumulators. An entry
-      // turns stale at any bank write of its group from the cycle of its
-      // read on, because the bank returns the old word when both meet, so a
-      // position that the scoreboard let in after such a write reads the
-      // banks again.
+      // Copies. A walker takes its group from one of the two oldest entries of
+      // its own queue when that entry holds a plain read of it, so a vs2 shared
+      // by a kernel stops reading the banks at LMUL 2 and below. An entry turns
+      // stale at any bank write of its group from the cycle of its read on,
+      // because the bank returns the old word when both meet.
       if (COPY[opnd]) begin : g_copy
         localparam int unsigned Depth = 32'(DEPTH[opnd]);
 
@@ -438,8 +423,7 @@ module mvu_vrf_collect
         assign copy_hit[opnd] = wants_read[opnd] && walk_sel[opnd].ratio == 2'd0 && source != '0;
         assign copy_from[opnd] = source;
 
-        // Marks move down with a pop like the entries. The walker's entry
-        // takes its pass and the entry filled now takes its fill.
+        // Marks follow the entries
         always_comb begin
           for (int pos = 0; pos < Depth; pos++) begin
             if (pop) begin
@@ -479,7 +463,7 @@ module mvu_vrf_collect
         assign copy_from[opnd] = '0;
       end
 
-      // The entry filled now was passed in the previous cycle
+      // Filled entry passed last cycle
       assign fill_pos[opnd] = ptr[opnd] - PosW'(1) - PosW'(pop);
       assign clear[opnd] = fill_q && fill_zero_q;
 
@@ -536,9 +520,8 @@ module mvu_vrf_collect
     end
   end
 
-  // Mask window from v0, taken when the position is pushed. The base is a
-  // multiple of four, and the window runs to the end of the 32-element block
-  // holding it, with zeros after that.
+  // Mask window from v0, taken at push. The base is a multiple of four, and the
+  // window runs to the end of its 32-element block with zeros after that.
   if (MASK) begin : g_mask
     logic [NumMaskWords-1:0] word_sel;
     logic [  NumNibbles-1:0] nibble_sel;
@@ -574,8 +557,8 @@ module mvu_vrf_collect
     end
   end
 
-  // Releases are registered and leave in the cycle after the push. The beat
-  // of that position cannot leave earlier, because its valid is registered too.
+  // Releases are registered and leave in the cycle after the push. The beat of
+  // that position cannot leave earlier because its valid is registered too.
   logic                  release_valid_q;
   logic [    SLOT_W-1:0] release_slot_q;
   logic [NUM_GROUPS-1:0] release_groups_q;
@@ -597,7 +580,7 @@ module mvu_vrf_collect
   assign rd_done_o.slot = release_slot_q;
   assign rd_done_o.release_groups = release_groups_q;
 
-  // Read operands packed in the order a, b, c
+  // Read operands, order a, b, c
   if (NumRead == 0) begin : g_no_data
     assign fill_packed = '0;
   end
@@ -651,8 +634,8 @@ module mvu_vrf_collect
     /* verilator lint_on UNUSEDSIGNAL */
     assign sel = sel_of(rq_i, opnd);
 
-    // Each check is built only where the row can fail it, so no property
-    // has a constant consequent
+    // Each check is built only where the row can fail it, so no property has a
+    // constant consequent.
     if (!READS[opnd]) begin : g_absent
       `MVU_ASSERT(OperandInRow, !(accept && sel.valid), clk_i, rst_ni)
     end else begin : g_present
@@ -675,7 +658,7 @@ module mvu_vrf_collect
   if (READS[1] && READS[2]) begin : g_read_ahead
     `MVU_COVER(ReadAhead, ptr[1] > ptr[2] + PosW'(1), clk_i, rst_ni)
   end
-  // The sequencer withdraws a waiting request in the cycle its slot is flushed
+  // Withdrawn on slot flush
   `MVU_ASSERT(RequestStable, rq_valid_i && !rq_ready_o && !slot_flushed(rq_i.slot
                              ) |=> rq_valid_i && $stable(rq_i) || slot_flushed($past(rq_i.slot)),
               clk_i, rst_ni)

@@ -1,7 +1,7 @@
-// Operand queues of one requester, one per operand it reads plus the mask
-// bits, all with the head at position 0. Each operand writes its own
-// position in the cycle after its bank read, and a pop moves every position
-// down by one, so the outputs need no select.
+// Operand queues of one requester, one per operand it reads plus the mask bits,
+// with the head at position 0. Each operand writes its own position in the
+// cycle after its bank read, and a pop moves every position down by one, so the
+// outputs need no select.
 `include "mvu_assert.svh"
 
 module mvu_vrf_opq
@@ -16,7 +16,7 @@ module mvu_vrf_opq
   parameter int unsigned MASK_DEPTH = 2,
   parameter int unsigned POS_W = 2,
   parameter int unsigned COPY_SOURCES = 2,
-  // One operand at most copies, and rows without one carry a single bit
+  // One copying operand at most
   localparam int unsigned CopyDataW = (COPY != '0) ? GROUP_W : 1,
   localparam int unsigned NumRead = 32'(READS[0]) + 32'(READS[1]) + 32'(READS[2]),
   // Operands travel packed, read operands only, because constant fields on a
@@ -33,7 +33,7 @@ module mvu_vrf_opq
   input logic [   NumOpnds-1:0] clear_i,
   input logic [      POS_W-1:0] fill_pos_i [NumOpnds],
   input logic [      DataW-1:0] fill_data_i,
-  // Oldest entries selected for a copy
+  // Entries selected for a copy
   input logic [COPY_SOURCES-1:0] copy_from_i[NumOpnds],
   input logic                   mask_i,
   input logic [      POS_W-1:0] mask_pos_i,
@@ -43,7 +43,7 @@ module mvu_vrf_opq
 
   output logic [      DataW-1:0] data_o,
   output logic [MASK_STEP_W-1:0] mask_o,
-  // The copied word, for the reuse register of the copying operand
+  // Copied word, to reuse register
   output logic [  CopyDataW-1:0] copy_data_o
 );
 
@@ -78,7 +78,7 @@ module mvu_vrf_opq
       logic [  Depth-1:0] hold;
 
       // Every selected entry holds the same word, so the select need not be
-      // one-hot
+      // one-hot.
       if (COPY[opnd]) begin : g_copy
         always_comb begin
           copy_data_o = copy_from_i[opnd][0] ? data_o[Offset*GROUP_W+:GROUP_W] : '0;
@@ -88,10 +88,9 @@ module mvu_vrf_opq
         end
       end
 
-      // One-hot selects per position, so each bit takes a single AND-OR. The
-      // top position has nothing above it to take on a pop. The head is read
-      // straight from the port, because any other name for it would again
-      // make the port an alias.
+      // One-hot selects per position, one AND-OR per bit. The head is read
+      // straight from the port because any other name for it would again make
+      // the port an alias.
       always_comb begin
         for (int pos = 0; pos < Depth; pos++) begin
           load[pos]  = fill_i[opnd] && 32'(fill_pos_i[opnd]) == pos;

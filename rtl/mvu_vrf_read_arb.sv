@@ -1,8 +1,7 @@
-// Operand arbiter: every bank goes to the oldest slot among the requesters
-// that still need a read from it, one read per bank per cycle. A bid that
-// yields takes its bank only when no other requester bids for it. Each
-// requester bids for one group per bank, and all of its operands that name
-// that group take the one read.
+// Operand arbiter that gives every bank to the oldest slot among the requesters
+// still needing a read from it, one read per bank per cycle. A bid that yields
+// takes its bank only when no other requester bids for it. All operands of a
+// requester that name its bid group share the one read.
 `include "mvu_assert.svh"
 
 module mvu_vrf_read_arb
@@ -35,7 +34,7 @@ module mvu_vrf_read_arb
     end
   end
 
-  // Bids per bank, first needed operand of each requester
+  // Bids per bank and requester
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       wanted[bank] = '0;
@@ -78,8 +77,8 @@ module mvu_vrf_read_arb
     end
   end
 
-  // Operands served by the granted read. The requester's own bid group is
-  // compared, which equals the read group whenever it wins.
+  // Operands served by the grant. The requester's own bid group is compared,
+  // which equals the read group whenever it wins.
   always_comb begin
     for (int rq = 0; rq < NUM_RQ; rq++) begin
       for (int opnd = 0; opnd < NumOpnds; opnd++) begin

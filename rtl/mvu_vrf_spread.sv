@@ -1,5 +1,4 @@
-// Spreading of a narrow source group over the element positions of a wider
-// destination, up to MAX_RATIO doublings of the element width
+// Spreading of a narrow source group over a wider destination
 `include "mvu_assert.svh"
 
 module mvu_vrf_spread
@@ -24,7 +23,7 @@ module mvu_vrf_spread
 
   logic [GROUP_W-1:0] widened[NumSew][NumRatio];
 
-  // One candidate per legal source width and ratio
+  // Candidates per width and ratio
   for (genvar sew = 0; sew < NumSew; sew++) begin : g_sew
     for (genvar ratio = 1; ratio < NumRatio; ratio++) begin : g_ratio
       if (sew + ratio < NumSew) begin : g_widen
