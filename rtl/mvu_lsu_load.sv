@@ -1,9 +1,9 @@
 // Load side of the data unit. Runs of up to four loads enter a short issue
-// ring, where mvu_lsu_load_read turns them into AXI read bursts, a deep run
+// ring, where mvu_lsu_load_read turns them into AXI read bursts, and a deep run
 // ring, which mvu_lsu_load_merge follows to drain the reorder buffer into
-// register groups, and a permission queue of group ranges, from which we ask
-// RQ_LDW for each group's dst-only write permission. Here we keep the load
-// table and write a group once its permission has come back with the mask bits.
+// register groups. A permission queue of group ranges asks RQ_LDW for the
+// dst-only write permission of each group, and a group is written once its
+// permission has come back with the mask bits.
 `include "mvu_assert.svh"
 
 module mvu_lsu_load
@@ -94,9 +94,8 @@ module mvu_lsu_load
   typedef logic [IssueIdxW-1:0] issue_idx_t;
   typedef logic [LSU_INSN_W-1:0] entry_t;
 
-  // Groups a load still needs permission for, one range of runs in a row. A
-  // segment range counts the groups of field 0 and stands for the same
-  // groups of every field.
+  // Permission range of a load. A segment range counts the groups of field 0
+  // and stands for the same groups of every field.
   typedef struct packed {
     entry_t               entry;
     logic [LSU_TAG_W-1:0] tag;
@@ -133,7 +132,7 @@ module mvu_lsu_load
     return ELEM_IDX_W'({offset, 5'b0} >> eew);
   endfunction
 
-  // Load instructions, a ring in program order
+  // Load table, program order
   logic [LSU_INSNS-1:0] lq_valid_q, lq_dead_q, lq_closed_q, lq_moved_q, lq_has_range_q;
   logic [LSU_INSNS-1:0] lq_masked_q;
   vsew_e lq_eew_q[LSU_INSNS];
@@ -146,9 +145,9 @@ module mvu_lsu_load
   logic [EntryPtrW-1:0] lq_head_q, lq_tail_q;
   logic [LSU_TAG_W-1:0] tag_q;
 
-  // Issue ring, left once a run has its bursts. It keeps only the fields the
-  // read stage uses, because synthesis keeps that stage as its own module
-  // and would hold every field of a whole mem_txn_t here in flops.
+  // Issue ring entries keep only the fields the read stage uses because
+  // synthesis keeps that stage as its own module and would otherwise hold every
+  // field of a mem_txn_t here in flops.
   typedef struct packed {
     logic [PADDR_W-1:0]     addr;
     logic [TXN_BYTES_W-1:0] nbytes;
@@ -177,7 +176,7 @@ module mvu_lsu_load
   perm_item_t perm_q[PERM_DEPTH];
   logic [PermPtrW-1:0] perm_head_q, perm_tail_q;
 
-  // Run ring positions, the runs themselves sit in the merge RAM
+  // Run ring pointers
   logic [RunPtrW-1:0] run_head_q, run_tail_q;
 
   logic entry_full;
@@ -196,7 +195,7 @@ module mvu_lsu_load
   assign issue_free = issue_head_q != issue_ar;
   assign perm_full  = (perm_tail_q - perm_head_q) == PermPtrW'(PERM_DEPTH);
 
-  // Entries neither dead nor flushed in this cycle
+  // Live entries
   logic [LSU_INSNS-1:0] entry_live;
 
   always_comb begin
@@ -324,8 +323,8 @@ module mvu_lsu_load
       .group_tag_o       (group_tag)
   );
 
-  // Permission queue intake. A run that goes on from the groups of the
-  // newest range extends it, unless that range is already being asked for.
+  // Permission queue intake. A run that continues the newest range extends it
+  // unless that range is already being asked for.
   logic [GroupW-1:0] push_first_group, push_last_group;
   logic [VRF_BYTE_W-1:0] push_last_byte;
   logic [  PermIdxW-1:0] perm_newest;
@@ -373,7 +372,7 @@ module mvu_lsu_load
     end
   end
 
-  // Permission requests, one per group in write order
+  // Permission requests in write order
   perm_item_t perm_item;
   logic perm_active, perm_skip, perm_issue, perm_repeat, perm_item_done;
   logic perm_started_q;
@@ -389,7 +388,7 @@ module mvu_lsu_load
 
   assign perm_item = perm_q[perm_head_q[PermIdxW-1:0]];
   assign perm_active = perm_head_q != perm_tail_q;
-  // A flushed load's entry can be reused before we pass its last ranges
+  // A flushed load's entry can be reused before we pass its last ranges.
   assign perm_skip = !entry_live[perm_item.entry] || lq_tag_q[perm_item.entry] != perm_item.tag;
   assign perm_group = perm_started_q ? perm_group_q : perm_item.first_group;
   assign perm_ask = perm_group + (GroupW'(perm_field_q) << (perm_item.step + 1'b1));
@@ -430,7 +429,7 @@ module mvu_lsu_load
   assign move_slot_o = lq_slot_q[move_entry];
 
   // Completion once the last group write is taken. A load that wrote nothing
-  // can still be flushed while its completion waits, and then it never completes.
+  // can be flushed while its completion waits, and then it never completes.
   logic cpl_live;
 
   assign cpl_live = entry_live[cpl_entry_q];
@@ -513,7 +512,7 @@ module mvu_lsu_load
             RunPtrW'(run_retire && run_retire_entry == entry_t'(index));
       end
 
-      // A run that shares a line counts as one beat received
+      // A run that shares a line counts as one beat received.
       for (int index = 0; index < LSU_INSNS; index++) begin
         if ((rob_write && rob_write_entry == entry_t'(index)) ||
             (reuse && reuse_entry == entry_t'(index))) begin
@@ -626,7 +625,8 @@ module mvu_lsu_load
         perm_last_group_q <= perm_ask;
         perm_last_tag_q <= perm_item.tag;
       end else if (lw_rq_ready_i || lw_rq_flushed) begin
-        // A request of a flushed slot is withdrawn, as the sequencer drops that slot
+        // A request of a flushed slot is withdrawn because the sequencer drops
+        // that slot.
         lw_rq_valid_q <= 1'b0;
       end
       if (perm_item_done) begin
@@ -653,8 +653,8 @@ module mvu_lsu_load
         wr_q.be <= group_bytes & (lq_masked_q[group_entry] ? mask_bytes(
             lw_opnd_i.mask, lq_eew_q[group_entry]
         ) : '1);
-        // A group is final once its top byte is written or the load closes.
-        // Segment runs come back to a field's group until then.
+        // A group is final once its top byte is written or the load closes,
+        // because segment runs come back to a field's group until then.
         wr_q.last <= group_done || group_final || group_bytes[GROUP_BYTES-1];
         wr_entry_q <= group_entry;
       end else if (wr_ready_i) begin
@@ -676,7 +676,7 @@ module mvu_lsu_load
   assign wr_valid_o = wr_valid_q;
   assign wr_o = wr_q;
 
-  // Ordering view for the store side
+  // Store side ordering view
   always_comb begin
     for (int index = 0; index < LSU_INSNS; index++) begin
       ld_valid_o[index] = lq_valid_q[index];
@@ -708,8 +708,8 @@ module mvu_lsu_load
     end
   end
 
-  // The read side marks its runs in the run ring by slot, so every ring
-  // keeps a run until each pointer that works on it has passed
+  // The read side marks its runs in the run ring by slot, so every ring keeps a
+  // run until each pointer that works on it has passed.
   logic [RunIdxW-1:0] ar_ring_offset;
 
   assign ar_ring_offset = issue_ring_q[issue_ar[IssueIdxW-1:0]] - run_head_q[RunIdxW-1:0];
@@ -724,8 +724,7 @@ module mvu_lsu_load
   `MVU_ASSERT(FlushedNeverMoved, (lq_valid_q & lq_moved_q & flushed_entries) == '0, clk_i, rst_ni)
   `MVU_ASSERT(CplIsOldest, entry_free_live |-> cpl_entry_q == head_entry, clk_i, rst_ni)
   `MVU_ASSERT(NoMoveInKill, move_grant_i |-> !kill_i, clk_i, rst_ni)
-  // Group data comes only from reads, so a load has moved at its first
-  // burst, well before its first write
+  // Writes only after first move
   `MVU_ASSERT(WriteOnlyMoved, write_go && group_write |-> lq_moved_q[group_entry], clk_i, rst_ni)
 
 endmodule

@@ -1,11 +1,9 @@
-// Reorder buffer and merge of the load side. Read beats land in the buffer
-// slot their burst reserved, and we drain it in run order, one beat a cycle,
-// reading each run from the run ring RAM. Each beat is rotated onto its
-// register bytes and merged into groups, which queue for the permission check
-// and the register file write. A segment run is taken one field element a
-// cycle instead, into a field buffer of two groups per field. Once the
-// elements move on to the next groups, or the load closes, the groups of
-// every field leave the buffer in field order, one a cycle.
+// Reorder buffer and merge of the load side. Read beats land in the buffer slot
+// their burst reserved, and we drain it in run order, one beat a cycle,
+// rotating each beat onto its register bytes and merging it into groups for the
+// permission check and the write. A segment run is taken one field element a
+// cycle instead, into a field buffer of two groups per field that empties field
+// by field once the elements move on or the load closes.
 `include "mvu_assert.svh"
 
 module mvu_lsu_load_merge
@@ -21,7 +19,7 @@ module mvu_lsu_load_merge
     input logic clk_i,
     input logic rst_ni,
 
-    // Run ring writes and load table
+    // Run ring and load table
     input logic                      run_push_i,
     input logic     [   RunPtrW-1:0] run_tail_i,
     // Only some fields of a run are kept here
@@ -42,7 +40,7 @@ module mvu_lsu_load_merge
     input  logic [GROUP_W-1:0] rob_write_data_i,
     output logic               rob_pop_o,
 
-    // Last beat of a run taken by the merge
+    // Run retired by merge
     output logic                  run_retire_o,
     output logic [LSU_INSN_W-1:0] run_retire_entry_o,
 
@@ -65,7 +63,7 @@ module mvu_lsu_load_merge
   typedef logic [RunIdxW-1:0] run_idx_t;
   typedef logic [LSU_INSN_W-1:0] entry_t;
 
-  // What the drain and the merge need of a run
+  // Drain and merge run fields
   typedef struct packed {
     logic [4:0]              addr_low;
     logic [TXN_BYTES_W-1:0]  nbytes;
@@ -82,7 +80,7 @@ module mvu_lsu_load_merge
     logic [SEG_OFFSET_W-1:0] seg_first;
   } ring_run_t;
 
-  // Beat leaving the reorder buffer, or the end of a run without beats
+  // Drained beat or empty run end
   typedef struct packed {
     ring_run_t         run;
     logic [BEAT_W-1:0] beat;
@@ -129,7 +127,7 @@ module mvu_lsu_load_merge
     return expanded;
   endfunction
 
-  // Rotates a group down by whole bytes, one stage per bit of the amount
+  // Byte rotate, log stages
   function automatic logic [GROUP_W-1:0] rotate_down(input logic [GROUP_W-1:0] data,
                                                      input logic [4:0] amount);
     logic [GROUP_W-1:0] value;
@@ -147,7 +145,7 @@ module mvu_lsu_load_merge
   logic [  RobIdxW-1:0] rob_head_q;
   logic [  RunPtrW-1:0] run_drain_q;
 
-  // Run ring. A run becomes visible to the drain one cycle after its write,
+  // Run ring. A run becomes visible to the drain one cycle after its write
   // because the RAM returns the old word when read and written together.
   ring_run_t push_run, drain_run;
   logic [RunPtrW-1:0] tail_seen_q, run_drain_next;
@@ -182,7 +180,7 @@ module mvu_lsu_load_merge
       .wr_mask_i('1)
   );
 
-  // Drain read of the reorder buffer
+  // Reorder buffer drain read
   run_idx_t drain_idx;
   entry_t   drain_entry;
   logic drain_active, drain_dead, drain_wait;
@@ -204,13 +202,13 @@ module mvu_lsu_load_merge
       drain_run.addr_low, drain_run.nbytes
   );
   // The RAM holds its read data until the next read, so a beat waits for the
-  // merge on the RAM output, and the next read goes out once it leaves
+  // merge on the RAM output and the next read goes out once it leaves.
   assign beat_credit = !meta_valid_q || beat_pop;
   assign drain_event = drain_active && !drain_wait && beat_credit && drain_beat_q == drain_total;
   assign drain_read = drain_active && !drain_wait && beat_credit && drain_total != '0 &&
       drain_beat_q < run_issued_i[drain_idx] && rob_valid_q[rob_head_q];
   // A run that shares its predecessor's line takes the beat still on the RAM
-  // output, because nothing else reads the buffer in between
+  // output because nothing else reads the buffer in between.
   assign drain_repeat = drain_active && !drain_dead && beat_credit && run_ar_done_i[drain_idx] &&
       run_reuse_i[drain_idx];
   assign drain_run_end = drain_event || drain_repeat ||
@@ -262,8 +260,7 @@ module mvu_lsu_load_merge
   assign merge_tag   = merge_run.tag;
   assign merge_live  = entry_live_i[merge_entry] && entry_tag_i[merge_entry] == merge_tag;
 
-  // Field element of a segment run: its field, its byte in the field's
-  // register group, its lane in the beat and the run's bytes left
+  // Segment field element
   logic sg_started_q;
   logic [2:0] sg_field_q, sg_field;
   logic [SEG_OFFSET_W-1:0] sg_off_q, sg_off;
@@ -304,9 +301,9 @@ module mvu_lsu_load_merge
     high_bytes = lanes_rotated & ~low_positions;
   end
 
-  // Merge decisions. A beat may close the group held (its lower part lands in
-  // a later group) or close the group its lower part completes (its upper
-  // part starts the next one); when both happen the beat waits a cycle.
+  // Merge decisions. A beat may close the held group (its lower part lands in a
+  // later group) or the group its lower part completes (its upper part starts
+  // the next one). When both happen the beat waits a cycle.
   logic group_ready, main_ready;
   logic emit;
   group_item_t emit_item;
@@ -317,9 +314,7 @@ module mvu_lsu_load_merge
   logic finish_next;
   logic main_pop;
 
-  // Every byte that leaves or stays comes either from the held group or from
-  // the rotated beat, so the decisions pick bytes and one mux each builds the
-  // emitted and the held data
+  // Byte selects, held or beat
   logic [GROUP_BYTES-1:0] emit_from_beat, acc_from_beat;
 
   always_comb begin
@@ -350,7 +345,7 @@ module mvu_lsu_load_merge
     closing = beat_head.meta.run_end && merge_run.last;
 
     if (finish_q) begin
-      // Second write of a closing beat
+      // Closing beat, second write
       emit_item.entry = finish_entry_q;
       emit_item.tag   = finish_tag_q;
       emit_item.write = acc_valid_q;
@@ -403,7 +398,7 @@ module mvu_lsu_load_merge
           step_group = group_high;
           step_valid = 1'b1;
         end
-        // A group with every byte in place leaves at once
+        // Full group leaves at once
         if (!emit && step_valid && (closing || step_bytes == '1)) begin
           emit = 1'b1;
           emit_item.write = 1'b1;
@@ -432,11 +427,9 @@ module mvu_lsu_load_merge
   end
 
 
-  // Field buffer. Entry {group bit 0, field} holds one group of a field.
-  // Elements come in segment and field order, and only masked-off segments
-  // fall between them, so each half keeps one byte range: from the first
-  // segment written to the last, whose fields up to the last one written are
-  // in, the others ending a segment earlier.
+  // Field buffer with entry {group bit 0, field} per field group. Elements come
+  // in segment and field order with only masked-off segments between them, so
+  // each half keeps one byte range from the first segment written to the last.
   localparam int unsigned FieldEntries = 16;
 
   typedef logic [3:0] fb_idx_t;
@@ -446,7 +439,7 @@ module mvu_lsu_load_merge
   logic [5:0] half_high_q[2];
   logic [2:0] half_field_q[2];
 
-  // Load and group the buffer is filling
+  // Load and group being filled
   logic buf_valid_q;
   entry_t buf_entry_q;
   logic [LSU_TAG_W-1:0] buf_tag_q;
@@ -455,12 +448,12 @@ module mvu_lsu_load_merge
   vsew_e buf_eew_q;
   logic [VREG_W-1:0] buf_vreg_q;
 
-  // Closing of a segment load once its last element is in
+  // Segment load close
   logic close_q;
   entry_t close_entry_q;
   logic [LSU_TAG_W-1:0] close_tag_q;
 
-  // Emission of the groups of one group number, field by field
+  // Emission by group number
   logic em_active_q, em_out_valid_q, em_done_q, em_out_last_q;
   logic [2:0] em_group_q, em_field_q, em_out_field_q, em_nf_q;
   logic [1:0] em_step_q;
@@ -487,8 +480,8 @@ module mvu_lsu_load_merge
       half_high_q[em_group_q[0]] - (6'd1 << em_eew_q);
   assign run_done_seg = sg_left == TXN_BYTES_W'(sg_size);
 
-  // An element waits while its entries are still being emitted, and a move
-  // to another group number waits for the emission before it
+  // An element waits while its entries are still being emitted, and a move to
+  // another group number waits for the emission before it.
   always_comb begin
     sg_write = 1'b0;
     buf_claim = 1'b0;
@@ -606,7 +599,7 @@ module mvu_lsu_load_merge
         sg_left_q <= sg_left - TXN_BYTES_W'(sg_size);
       end
 
-      // Buffer entries; a dead load leaves nothing behind
+      // Buffer entries
       if (buf_valid_q && !buf_live) begin
         buf_valid_q  <= 1'b0;
         half_valid_q <= '0;

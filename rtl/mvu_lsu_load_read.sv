@@ -1,12 +1,10 @@
 // AXI read side of the load path. We walk the issue ring and split each run
 // into INCR bursts of up to MAX_BEATS beats that never cross a 4 KiB boundary,
 // one burst per free read id, and reserve the burst's reorder buffer slots at
-// issue. A run waits while an older store still has to write bytes of the
-// lines it reads, and an ordered run waits until every earlier read has
-// returned. A one-beat run inside the line its predecessor read last reads
-// nothing and takes that beat again at the drain, so element and field runs
-// of one line share one read. Read beats are registered before they reach the
-// reorder buffer.
+// issue. A run waits while an older store still has to write bytes of its
+// lines, and an ordered run waits until every earlier read has returned. A
+// one-beat run inside the line its predecessor read last reads nothing and
+// takes that beat again at the drain.
 `include "mvu_assert.svh"
 
 module mvu_lsu_load_read
@@ -47,7 +45,7 @@ module mvu_lsu_load_read
     input  logic     [ LSU_INSNS-1:0] entry_live_i,
     input  logic     [ LSU_INSNS-1:0] entry_older_i   [  LSU_INSNS],
 
-    // First move of a load, at the grant of its first burst
+    // First move at first grant
     input  logic [ LSU_INSNS-1:0] entry_moved_i,
     output logic                  move_req_o,
     output logic [LSU_INSN_W-1:0] move_entry_o,
@@ -103,9 +101,9 @@ module mvu_lsu_load_read
   logic [RUN_DEPTH-1:0] run_ar_done_q, run_reuse_q;
   logic [IssuePtrW-1:0] issue_ar_q;
 
-  // Read ids. A burst keeps the reorder buffer slot of its next beat, its
-  // load entry and its first line, which is the bus error address. The lines
-  // sit in a RAM, and an error's line comes out in the cycle after its beat.
+  // Read ids. A burst keeps its next reorder buffer slot, its load entry and
+  // its first line, which is the bus error address. The lines sit in a RAM, so
+  // an error's line comes out in the cycle after its beat.
   logic [NumIds-1:0] id_busy_q;
   logic [RobIdxW-1:0] id_next_q[NumIds];
   logic [IdCountW-1:0] id_count_q[NumIds];
@@ -182,10 +180,10 @@ module mvu_lsu_load_read
   end
 
   // A load waits for older overlapping stores to get their write responses.
-  // Spans of write bursts in flight are checked without their age, which is safe
-  // because a younger overlapping store cannot write before this load has all
-  // its data, and by then the load issues no more reads. We check whole lines,
-  // because a later run of the load may take its bytes from this read.
+  // Write bursts in flight are checked without their age, which is safe because
+  // a younger overlapping store cannot write before this load has all its data.
+  // We check whole lines because a later run of the load may take its bytes
+  // from this read.
   always_comb begin
     order_ok = 1'b1;
     for (int index = 0; index < LSU_INSNS; index++) begin
@@ -202,7 +200,7 @@ module mvu_lsu_load_read
     end
   end
 
-  // An ordered run goes out alone, once the beats of every older burst are in
+  // Ordered run goes out alone
   assign reads_returned = id_busy_q == '0;
 
   assign ar_ready = ar_active && !ar_skip && !ar_reuse && id_free && order_ok &&
@@ -211,13 +209,13 @@ module mvu_lsu_load_read
       (!ar_valid_q || axi_ar_ready_i);
 
   // The first burst of a load is its first move. It is granted in the cycle
-  // before AR valid rises, because the AR channel leaves from a register.
+  // before AR valid rises because the AR channel leaves from a register.
   assign ar_needs_move = !entry_moved_i[ar_entry];
   assign move_req_o = ar_ready && ar_needs_move;
   assign move_entry_o = ar_entry;
   assign ar_issue = ar_ready && (!ar_needs_move || move_grant_i);
 
-  // Read beats. The error interrupt still sees the beat in its transfer cycle,
+  // Read beats. The error interrupt still sees the beat in its transfer cycle
   // because it must rise in the next one.
   logic r_take;
   logic r_beat;
@@ -280,7 +278,7 @@ module mvu_lsu_load_read
     end
   end
 
-  // Burst issue, ids and buffer space
+  // Burst issue, ids, buffer space
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ar_valid_q <= 1'b0;
@@ -352,8 +350,8 @@ module mvu_lsu_load_read
   assign err_valid_o = r_take && axi_r_i.resp[1];
   assign err_addr_o = {err_line, 5'b0};
 
-  // An id is written only while it is free, and it stays busy until its last
-  // beat has left the take stage, so no id is written as it is read
+  // An id is written only while it is free and stays busy until its last beat
+  // has left the take stage, so no id is written as it is read.
   mvu_ram_1r1w #(
       .DEPTH(NumIds),
       .WIDTH(LineW)
