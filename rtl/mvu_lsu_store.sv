@@ -2,9 +2,9 @@
 // issue ring until it has asked RQ_STD for its source groups and its write
 // bursts on id 0 are decided, in program order once no older overlapping load
 // still waits for data. mvu_lsu_store_beat builds the beats of decided bursts
-// only, so a flushed store never leaves data behind in the write queue. A
-// store completes and leaves its entry once its last beat is on the bus, and
-// its byte range stays on view for the loads until its last write response.
+// only, so a flushed store never leaves data in the write queue. A store
+// completes once its last beat is on the bus, and its byte range stays visible
+// to the loads until its last write response.
 `include "mvu_assert.svh"
 
 module mvu_lsu_store
@@ -38,7 +38,7 @@ module mvu_lsu_store
     output logic [  PADDR_W-1:0] st_low_o  [LSU_INSNS],
     output logic [  PADDR_W-1:0] st_high_o [LSU_INSNS],
 
-    // Ranges of completed stores still owed write responses
+    // Completed stores awaiting responses
     output logic [WRITE_SPANS-1:0] span_valid_o,
     output logic [    PADDR_W-1:0] span_low_o  [WRITE_SPANS],
     output logic [    PADDR_W-1:0] span_high_o [WRITE_SPANS],
@@ -110,7 +110,7 @@ module mvu_lsu_store
     return valid && !dead && !(flush.valid && flush.slots[slot]);
   endfunction
 
-  // Store instructions, a ring in program order
+  // Store table, program order
   logic [LSU_INSNS-1:0] sq_valid_q, sq_dead_q, sq_closed_q, sq_issued_q, sq_moved_q;
   logic [LSU_INSNS-1:0] sq_has_range_q;
   logic [SLOT_W-1:0] sq_slot_q[LSU_INSNS];
@@ -121,7 +121,7 @@ module mvu_lsu_store
   logic [EntryPtrW-1:0] sq_head_q, sq_tail_q;
   logic [LSU_TAG_W-1:0] tag_q;
 
-  // Issue ring, left once a run has its reads and its bursts
+  // Issue ring
   mem_txn_t issue_q[ISSUE_DEPTH];
   entry_t issue_entry_q[ISSUE_DEPTH];
   logic [LSU_TAG_W-1:0] issue_tag_q[ISSUE_DEPTH];
@@ -150,7 +150,7 @@ module mvu_lsu_store
   assign push_entry = run_i.first ? tail_entry : open_entry;
   assign push_tag = run_i.first ? tag_q : sq_tag_q[open_entry];
 
-  // Source group reads, one per group of every run
+  // Source group reads
   issue_idx_t read_idx;
   // Only some fields of a run are used at each step
   /* verilator lint_off UNUSEDSIGNAL */
@@ -241,7 +241,7 @@ module mvu_lsu_store
     end
   end
 
-  // A store waits for every older overlapping load still owed data
+  // Wait for older overlapping loads
   always_comb begin
     order_ok = 1'b1;
     for (int index = 0; index < LSU_INSNS; index++) begin
@@ -252,9 +252,9 @@ module mvu_lsu_store
     end
   end
 
-  // A response taken in this cycle frees its place for the next burst at
-  // once, but only for bursts that need no first move, to keep the response
-  // channel off the move request
+  // A response taken in this cycle frees its place for the next burst at once,
+  // but only for bursts that need no first move, to keep the response channel
+  // off the move request.
   assign aw_needs_move = !sq_moved_q[aw_entry];
   assign aw_room = writes_out_q < WriteCountW'(AXI_MAX_WRITES) || (b_take && !aw_needs_move);
   assign aw_ready = aw_active && !aw_skip && order_ok && aw_room && (!aw_valid_q || axi_aw_ready_i);
@@ -309,7 +309,7 @@ module mvu_lsu_store
       .idle_o          (beat_idle)
   );
 
-  // Bursts waiting for their response, a ring in issue order
+  // Response ring, issue order
   logic head_done, head_beats_sent, entry_free_live, entry_free_dead;
   logic [AXI_MAX_WRITES-1:0] wb_valid_q;
   logic [BurstIdxW:0] wb_head_q, wb_tail_q;
@@ -331,10 +331,9 @@ module mvu_lsu_store
     end
   end
 
-  // Lines of the bursts, for the error address. The RAM is read one cycle
-  // ahead at the next response head. A line written in that cycle to the
-  // address being read comes from its own register instead, because the RAM
-  // returns the old word then.
+  // Burst lines for the error address. The RAM is read a cycle ahead at the
+  // next response head, and a line written in that cycle to the address being
+  // read comes from its own register because the RAM returns the old word then.
   logic [BurstIdxW-1:0] line_read_addr;
   logic [PADDR_W-6:0] line_read_data, line_written_q, head_line;
   logic line_bypass_q;
@@ -369,20 +368,18 @@ module mvu_lsu_store
 
   assign head_line = line_bypass_q ? line_written_q : line_read_data;
 
-  // Byte ranges of completed stores whose bursts still wait for responses,
-  // for the younger loads. A store's range joins the newer of two spans when
-  // it completes, and the span keeps the ring position behind the store's last
-  // burst. A span empties once the responses reach that position, and the
-  // newer span then becomes the older one. Waiting on a completed store can
-  // never deadlock, because it needs nothing more to finish.
+  // Spans of completed stores still owed responses, for the younger loads. A
+  // completing store's range joins the newer of two spans, which keeps the ring
+  // position behind its last burst and empties once the responses reach it.
+  // Waiting on a completed store never deadlocks because it needs nothing more
+  // to finish.
   logic [WRITE_SPANS-1:0] span_used_q, span_used_next;
   logic [BurstIdxW:0] span_mark_q[WRITE_SPANS];
   logic [PADDR_W-1:0] span_low_q[WRITE_SPANS], span_high_q[WRITE_SPANS];
   logic span_new_q, span_old;
   logic span_add;
 
-  // Bursts of each store still owed a response, cleared when the responses
-  // pass the ring position behind its last burst
+  // Pending responses per store
   logic [LSU_INSNS-1:0] sq_pending_q, sq_acked;
   logic [BurstIdxW:0] sq_mark_q[LSU_INSNS];
 
@@ -436,13 +433,13 @@ module mvu_lsu_store
   assign span_low_o = span_low_q;
   assign span_high_o = span_high_q;
 
-  // Write responses arrive in burst order on id 0
+  // Responses in burst order, id 0
   assign axi_b_ready_o = rst_ni;
   assign b_take = axi_b_valid_i && axi_b_ready_o;
   assign err_valid_o = b_take && axi_b_i.resp[1];
   assign err_addr_o = {head_line, 5'b0};
 
-  // Completion once every beat is on the bus, oldest first
+  // Completion, oldest first
 
   assign head_beats_sent = beats_sent[head_entry];
   assign head_done = entry_live(
@@ -534,10 +531,9 @@ module mvu_lsu_store
     end
   end
 
-  // Issue ring and run ring positions. Issue entries and tags sit in reset
-  // flops rather than a memory, because Yosys merges a memory read that feeds
-  // the reset sd_rq_q straight into a read port and then leaves the tag bits
-  // of sd_rq_o undriven.
+  // Issue ring and run ring positions. Issue entries and tags are reset flops,
+  // not a memory, because Yosys merges a memory read that feeds the reset
+  // sd_rq_q into a read port and then leaves the tag bits of sd_rq_o undriven.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       issue_head_q <= '0;
@@ -590,7 +586,8 @@ module mvu_lsu_store
       aw_q <= '0;
       writes_out_q <= '0;
     end else begin
-      // A request of a flushed slot is withdrawn, as the sequencer drops that slot
+      // A request of a flushed slot is withdrawn because the sequencer drops
+      // that slot.
       if (read_issue) begin
         sd_rq_valid_q <= 1'b1;
         sd_rq_q <= '0;
@@ -599,7 +596,8 @@ module mvu_lsu_store
         sd_rq_q.a.valid <= 1'b1;
         sd_rq_q.a.read <= 1'b1;
         sd_rq_q.a.group <= read_ask;
-        // The last group of a run is read again when the next run starts inside it
+        // The last group of a run is read again when the next run starts inside
+        // it.
         sd_rq_q.a.last <= read_group != read_group_last || read_run.last || read_end_offset == '0 ||
             read_run.seg;
         sd_rq_q.a.eew <= read_run.eew;
@@ -656,7 +654,7 @@ module mvu_lsu_store
   assign axi_aw_valid_o = aw_valid_q;
   assign axi_aw_o = aw_q;
 
-  // Ordering view for the load side
+  // Load side ordering view
   always_comb begin
     for (int index = 0; index < LSU_INSNS; index++) begin
       st_valid_o[index] = sq_valid_q[index];

@@ -1,10 +1,9 @@
 // Beat assembly of the store side. Runs sit in a RAM ring from intake until
 // their beats are built. Once the burst stage has decided a run's bursts, its
 // source groups are taken from RQ_STD into a two-group window and shifted onto
-// the memory lanes. The groups of a segment run go to a field buffer of two
-// groups per field instead, and each beat is gathered from it one field
-// element a cycle. Beats then wait in a short queue until the write address
-// that carries them has been sent.
+// the memory lanes, or for a segment run into a field buffer from which each
+// beat is gathered one field element a cycle. Beats then wait in a short queue
+// until the write address that carries them has been sent.
 `include "mvu_assert.svh"
 
 module mvu_lsu_store_beat
@@ -23,7 +22,7 @@ module mvu_lsu_store_beat
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    // Runs as they enter the store side
+    // Run intake
     input  logic                      run_push_i,
     // Only the fields that place a run's bytes are kept
     /* verilator lint_off UNUSEDSIGNAL */
@@ -33,7 +32,7 @@ module mvu_lsu_store_beat
     input  logic     [ LSU_TAG_W-1:0] push_tag_i,
     output logic     [   RunPtrW-1:0] run_count_o,
 
-    // Progress of the issue ring
+    // Issue ring progress
     input logic                 issue_free_i,
     input logic [IssuePtrW-1:0] aw_decided_i,
     input logic                 aw_partial_i,
@@ -46,7 +45,7 @@ module mvu_lsu_store_beat
     input logic [LSU_INSNS-1:0] entry_live_i,
     input logic [LSU_TAG_W-1:0] entry_tag_i [LSU_INSNS],
 
-    // Runs finished, and entries with no beat left to send
+    // Finished runs and drained entries
     output logic                  run_done_o,
     output logic [LSU_INSN_W-1:0] run_done_entry_o,
     output logic [ LSU_INSNS-1:0] beats_sent_o,
@@ -75,7 +74,7 @@ module mvu_lsu_store_beat
 
   typedef logic [LSU_INSN_W-1:0] entry_t;
 
-  // What the beat assembly needs of a run
+  // Run fields for beat assembly
   typedef struct packed {
     logic [AXI_BOUNDARY_W-1:0] offset;
     logic [TXN_BYTES_W-1:0]    nbytes;
@@ -128,8 +127,8 @@ module mvu_lsu_store_beat
     return bytes;
   endfunction
 
-  // Run ring. Runs up to issue_left_q have left the issue ring, and the
-  // burst stage works at aw_position.
+  // Run ring. Runs up to issue_left_q have left the issue ring, and the burst
+  // stage works at aw_position.
   ring_run_t push_run, beat_run;
   logic [RunPtrW-1:0] run_head_q, run_tail_q, issue_left_q;
   logic [RunPtrW-1:0] beat_next, aw_position;
@@ -166,11 +165,10 @@ module mvu_lsu_store_beat
   assign run_count_o = run_tail_q - run_head_q;
   assign aw_position = issue_left_q + RunPtrW'(aw_decided_i);
 
-  // Run at the head. It is taken once the burst stage has started on it, at
-  // least a cycle after its RAM write, and does not wait for its own reads to
-  // be asked. The register file holds only two operands per requester, so
-  // waiting here for every read of a long run would stop the reads behind
-  // operands that nobody takes.
+  // Run at the head, taken once the burst stage has started on it. It does not
+  // wait for its own reads to be asked because the register file holds only two
+  // operands per requester, and waiting for every read of a long run would
+  // stall the reads behind operands that nobody takes.
   entry_t beat_entry;
   logic beat_active, beat_left, beat_skip, beat_drop;
   logic [  BeatW-1:0] beat_q;
@@ -179,9 +177,9 @@ module mvu_lsu_store_beat
 
   assign beat_entry  = beat_run.entry;
   assign beat_active = run_head_q != aw_position || aw_partial_i;
-  // A segment run can finish its beats before its last reads are asked, for
-  // fields that it does not store, so the head may pass runs still in the
-  // issue ring
+  // A segment run can finish its beats before its last reads are asked (for
+  // fields it does not store), so the head may pass runs still in the issue
+  // ring.
   logic [RunPtrW-1:0] left_ahead;
 
   assign left_ahead = issue_left_q - run_head_q;
@@ -189,11 +187,11 @@ module mvu_lsu_store_beat
   assign beat_skip = beat_run.nbytes == '0 || !entry_live_i[beat_entry] ||
       entry_tag_i[beat_entry] != beat_run.tag;
 
-  // A skipped run is dropped only once it has left the issue ring, so its
-  // entry cannot be freed and reused while a stage above still holds the run
+  // A skipped run is dropped only once it has left the issue ring, so its entry
+  // cannot be freed and reused while a stage above still holds the run.
   assign beat_drop = beat_left && beat_skip;
 
-  // Window of the last two source groups
+  // Last two source groups
   logic window_valid_q;
   logic [GroupW-1:0] window_group_q;
   logic [GROUP_W-1:0] window_data_q, window_prev_data_q;
@@ -230,7 +228,7 @@ module mvu_lsu_store_beat
     lane_high = (beat_remaining >= (TXN_BYTES_W + 2)'(GROUP_BYTES)) ? 6'(GROUP_BYTES) :
         6'(beat_remaining);
     lanes = lane_range(lane_low, lane_high);
-    // Lanes fed by the upper group of the window
+    // Lanes from the upper group
     high_lanes = (rotate == '0) ? '0 : ~((GROUP_BYTES'(1) << (6'd32 - 6'(rotate))) - 1'b1);
     need_high = |(lanes & high_lanes);
     group_needed = need_high ? group_high : group_low;
@@ -242,10 +240,10 @@ module mvu_lsu_store_beat
   assign new_group = sd_opnd_i.ctx[GroupW-1:0];
   assign new_bytes = beat_run.masked ? mask_bytes(sd_opnd_i.mask, beat_run.eew) : '1;
 
-  // Segment runs. The field buffer entry {group bit 0, field} holds one
-  // source group of a field with its byte enables. Groups come in the order
-  // of the reads, field by field for each group number, and the buffer takes
-  // those of at most one group number ahead of the element being gathered.
+  // Segment runs. Field buffer entry {group bit 0, field} holds one source
+  // group of a field with its byte enables. Groups come in read order, and the
+  // buffer takes those of at most one group number ahead of the element being
+  // gathered.
   localparam int unsigned FieldEntries = 16;
 
   typedef logic [3:0] fb_idx_t;
@@ -275,8 +273,8 @@ module mvu_lsu_store_beat
 
   assign seg_active = beat_active && !beat_skip && beat_run.seg;
 
-  // Intake position, which goes on from the previous run of the same store
-  // unless this run starts past it
+  // The intake position continues from the previous run of the same store
+  // unless this run starts past it.
   assign in_keep = in_seen_q && in_tag_q == beat_run.tag &&
       (in_group_q > 4'(beat_run.seg_first[7:5]) ||
        (in_group_q == 4'(beat_run.seg_first[7:5]) && in_field_q != '0));
@@ -288,7 +286,7 @@ module mvu_lsu_store_beat
       sd_opnd_i.ctx[CTX_W-1-:LSU_TAG_W] != beat_run.tag;
   assign field_take = field_want && sd_opnd_valid_i && !field_stale;
 
-  // Element walk, a read of the buffer and a merge into the beat each cycle
+  // Element walk, one per cycle
   assign sg_field = sg_started_q ? sg_field_q : beat_run.field;
   assign sg_off = sg_started_q ? sg_off_q : beat_run.seg_first;
   assign sg_lane = sg_started_q ? sg_lane_q : beat_run.offset[4:0];
@@ -297,8 +295,8 @@ module mvu_lsu_store_beat
   assign sg_lane_end = 6'(sg_lane) + 6'(sg_size);
   assign sg_group = sg_off[7:5];
   assign sg_loaded = {1'b0, sg_group, sg_field} < {in_group, in_field};
-  // The last beat of a run waits until the run has asked for all its reads,
-  // so the store completes with no read of its own still to come
+  // The last beat of a run waits until the run has asked for all its reads, so
+  // the store completes with no read of its own still to come.
   assign m_advance = seg_active && m_valid_q && (!m_beat_end_q ||
       (decided_beats_q != '0 && w_queue_ready && (!m_run_end_q || beat_left)));
   assign seg_emit = m_advance && m_beat_end_q;
@@ -375,9 +373,8 @@ module mvu_lsu_store_beat
   assign beat_emit = beat_emit_main || seg_emit;
   assign beat_next = run_head_q + RunPtrW'(beat_drop || (beat_emit && beat_last));
 
-  // Shifter sources. A segment element enters where a new operand does, and
-  // the window registers hold the beat being gathered, so the field buffer
-  // adds one mux level in front of the shifter and no register.
+  // Shifter sources. A segment element enters where a new operand does, so the
+  // field buffer adds one mux level in front of the shifter and no register.
   logic [GROUP_W-1:0] in_data;
   logic [GROUP_BYTES-1:0] in_bytes;
   logic low_from_in, low_from_prev;
@@ -387,7 +384,7 @@ module mvu_lsu_store_beat
   assign low_from_in = beat_run.seg || (take_group && !need_high);
   assign low_from_prev = !beat_run.seg && !take_group && need_high;
 
-  // Bytes of the beat taken from the shifter, the rest being gathered bytes
+  // Beat bytes from the shifter
   logic [GROUP_BYTES-1:0] new_lanes, kept_lanes;
 
   assign new_lanes  = beat_run.seg ? m_lanes_q : lanes;
@@ -410,7 +407,7 @@ module mvu_lsu_store_beat
   assign run_done_o = beat_drop || (beat_emit && beat_last);
   assign run_done_entry_o = beat_entry;
 
-  // Write data queue, released by the address handshakes
+  // Write data queue
   logic w_queue_valid;
   logic [WriteQueueCountW-1:0] w_queue_count;
   w_item_t w_queue_head;
@@ -504,7 +501,7 @@ module mvu_lsu_store_beat
     end
   end
 
-  // A segment run gathers its beat in the window registers
+  // Segment beat gather
   always_ff @(posedge clk_i) begin
     if (take_group) begin
       window_data_q <= sd_opnd_i.a;
