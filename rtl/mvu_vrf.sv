@@ -1,9 +1,9 @@
-// Vector register file. Four lane slices hold four 1R1W banks each, and a
-// group sits in the same bank of every lane. Approved operand requests are
-// collected per requester, each operand in its own queue and in request
-// order, bank reads are granted oldest slot first, and the spread operands
-// leave with their mask bits from a v0 shadow. Writes of all ports meet in
-// the write arbiter, one per bank.
+// Vector register file of four lane slices with four 1R1W banks each, a group
+// sitting in the same bank of every lane. Approved operand requests are
+// collected per requester, each operand in its own queue, and bank reads are
+// granted oldest slot first. The spread operands leave with their mask bits
+// from a v0 shadow, and the writes of all ports meet in the write arbiter, one
+// per bank.
 `include "mvu_assert.svh"
 
 module mvu_vrf
@@ -39,12 +39,9 @@ module mvu_vrf
   localparam int unsigned NumOpnds = 3;
   localparam logic [BANK_IDX_W-1:0] V0Bank = bank_of(GROUP_IDX_W'(0));
 
-  // Requester table. Each row gives the operands a requester reads, the
-  // widest spread of each (log2 of the width ratio), the entries of each
-  // operand's queue, the operands that may copy a group from their own
-  // queue and whether it takes mask bits. Only what a row names is
-  // built, and a request outside its row fails an assertion in the
-  // collector. Operand fields are in the order c, b, a.
+  // Requester table, operand fields in the order c, b, a. max_ratio is the log2
+  // of the widest spread ratio. Only what a row names is built, and a request
+  // outside its row fails an assertion in the collector.
   typedef struct packed {
     logic [NumOpnds-1:0]      reads;
     logic [NumOpnds-1:0][1:0] max_ratio;
@@ -53,11 +50,9 @@ module mvu_vrf
     logic                     mask;
   } rq_row_t;
 
-  // Two entries give one beat per cycle in lockstep. The FMA's vs2 queue
-  // holds two more, so vs2 can run two groups ahead of the accumulator when
-  // both sit in one bank, and vs2 copies a group it still holds, so a vs2
-  // shared by the instructions of a kernel at LMUL 2 and below stops
-  // reading the banks.
+  // Two entries give one beat per cycle in lockstep. The FMA's vs2 queue holds
+  // two more so vs2 can run two groups ahead of the accumulator when both sit
+  // in one bank, and vs2 copies a group it still holds.
   // verilog_format: off
   localparam rq_row_t RqTable[NUM_RQ] = '{
     // vs1 of widening and narrowing forms, vs2 of vzext and vsext up to vf8
@@ -155,7 +150,7 @@ module mvu_vrf
       .rd_done_o   (rd_done_o[rq])
     );
 
-    // Operands the row does not read are zero
+    // Unread operands are zero
     logic [GROUP_W-1:0] opnd_field[NumOpnds];
 
     for (genvar opnd = 0; opnd < NumOpnds; opnd++) begin : g_opnd
@@ -228,7 +223,7 @@ module mvu_vrf
     );
   end
 
-  // v0 shadow, written together with its bank
+  // v0 shadow, written with bank
   assign v0_write = bank_wr_en[V0Bank] && bank_wr_group[V0Bank][GROUP_IDX_W-1:1] == '0;
   assign v0_half  = bank_wr_group[V0Bank][0];
 

@@ -1,7 +1,7 @@
-// Write arbiter: one write per bank per cycle, the oldest slot first. The
-// winner of each bank is picked on the raw requests and only then placed onto
-// a full group with a bit mask, so placement is built once per bank rather
-// than once per port.
+// Write arbiter granting one write per bank per cycle, oldest slot first. The
+// winner of each bank is picked on the raw requests and only then placed onto a
+// full group with a bit mask, so placement is built once per bank rather than
+// once per port.
 `include "mvu_assert.svh"
 
 module mvu_vrf_write_arb
@@ -34,9 +34,9 @@ module mvu_vrf_write_arb
   logic    [    NUM_WP-1:0] win       [NUM_BANKS];
   wr_req_t                  winner_req[NUM_BANKS];
 
-  // Mask bits at a bit offset, which is a multiple of four like every step's
-  // first element. They are shifted by whole nibbles within a 32-bit word and
-  // then placed on that word and the next one.
+  // Mask bits at a bit offset that is a multiple of four. They are shifted by
+  // whole nibbles within a 32-bit word and then placed on that word and the
+  // next.
   function automatic logic [GROUP_W-1:0] place_mask_bits(input logic [MaskBitsW-1:0] bits,
                                                          input logic [7:2] offset);
     logic [2*MaskBitsW-1:0] shifted;
@@ -134,7 +134,7 @@ module mvu_vrf_write_arb
     end
   end
 
-  // Handshake and reports, all in the cycle of the bank write
+  // Handshake and reports at write
   always_comb begin
     for (int wp = 0; wp < NUM_WP; wp++) begin
       wr_ready_o[wp] = win[port_bank[wp]][wp];
