@@ -60,7 +60,7 @@ module mvu_lsu_addr
     input  opnd_t   dx_opnd_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Physical runs to the data unit
+    // Runs to the data unit
     output logic     txn_valid_o,
     input  logic     txn_ready_i,
     output mem_txn_t txn_o
@@ -91,7 +91,7 @@ module mvu_lsu_addr
     return 2'd3;
   endfunction
 
-  // Instruction table, a ring in program order
+  // Instruction ring, program order
   lsu_insn_t insn_q[InsnDepth];
   logic [XLEN-1:0] insn_start_q[InsnDepth];
   logic [InsnDepth-1:0] insn_valid_q;
@@ -280,7 +280,7 @@ module mvu_lsu_addr
   logic pp_valid;
   prepass_t pp;
 
-  // A run resolves in the cycle its translation arrives.
+  // Resolution on translation arrival
   assign res_idx = tb_res_q[TbIdxW-1:0];
   assign res_entry = tb_q[res_idx];
   assign res_insn = insn_q[res_entry.insn];

@@ -39,13 +39,13 @@ module mvu_lsu_addr_send
     input logic        [ PPN_W-1:0] res_ppn_i,
     input logic                     res_huge_i,
 
-    // Head run and last run sent
+    // Head and last run sent
     output logic              send_o,
     output logic [SLOT_W-1:0] send_insn_o,
     output logic              close_o,
     output logic [SLOT_W-1:0] close_insn_o,
 
-    // Physical runs to the data unit
+    // Runs to the data unit
     output logic     txn_valid_o,
     input  logic     txn_ready_i,
     output mem_txn_t txn_o

@@ -303,7 +303,7 @@ module mvu_lsu_addr_walk
   assign step_last = step_insn_dead || step_empty ||
       (step_elem ? elem_last : step_end == step_insn.vl);
 
-  // Step mask word, tagged {tag, word}
+  // Step mask word {tag, word}
   assign need_word = step_active && !step_elem && !step_insn_dead && !step_empty &&
       step_insn.masked;
   assign word_stale = need_word && word_valid && word_head.tag != step_insn.tag;
