@@ -37,7 +37,7 @@ module mvu_lsu_data
     output logic     txn_ready_o,
     input  mem_txn_t txn_i,
 
-    // First irreversible move of a slot
+    // First irreversible slot move
     output logic              moved_valid_o,
     output logic [SLOT_W-1:0] moved_slot_o,
 
