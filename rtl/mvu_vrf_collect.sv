@@ -284,7 +284,7 @@ module mvu_vrf_collect
     end
   end
 
-  // Every position may be visible in a row without operands
+  // Operand-free rows show any position
   assign vis_at      = vis_q < PosW'(Positions) ? vis_q : '0;
   assign push        = vis_q < occ_q && passed == '1;
   assign vis_req     = pos_req_q[vis_at];
