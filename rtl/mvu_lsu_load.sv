@@ -512,7 +512,7 @@ module mvu_lsu_load
             RunPtrW'(run_retire && run_retire_entry == entry_t'(index));
       end
 
-      // A run that shares a line counts as one beat received.
+      // Shared line counts one beat
       for (int index = 0; index < LSU_INSNS; index++) begin
         if ((rob_write && rob_write_entry == entry_t'(index)) ||
             (reuse && reuse_entry == entry_t'(index))) begin

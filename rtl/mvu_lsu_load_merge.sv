@@ -80,7 +80,7 @@ module mvu_lsu_load_merge
     logic [SEG_OFFSET_W-1:0] seg_first;
   } ring_run_t;
 
-  // Drained beat or empty run end
+  // Drained beat or run end
   typedef struct packed {
     ring_run_t         run;
     logic [BEAT_W-1:0] beat;
