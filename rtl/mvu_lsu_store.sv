@@ -433,7 +433,7 @@ module mvu_lsu_store
   assign span_low_o = span_low_q;
   assign span_high_o = span_high_q;
 
-  // Responses in burst order, id 0
+  // In-order responses on id 0
   assign axi_b_ready_o = rst_ni;
   assign b_take = axi_b_valid_i && axi_b_ready_o;
   assign err_valid_o = b_take && axi_b_i.resp[1];

@@ -50,7 +50,7 @@ module mvu_lsu_store_beat
     output logic [LSU_INSN_W-1:0] run_done_entry_o,
     output logic [ LSU_INSNS-1:0] beats_sent_o,
 
-    // Store data comes on operand a only
+    // Store data on operand a
     input  logic  sd_opnd_valid_i,
     output logic  sd_opnd_ready_o,
     /* verilator lint_off UNUSEDSIGNAL */
