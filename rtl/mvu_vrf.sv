@@ -55,19 +55,19 @@ module mvu_vrf
   // in one bank, and vs2 copies a group it still holds.
   // verilog_format: off
   localparam rq_row_t RqTable[NUM_RQ] = '{
-    // vs1 of widening and narrowing forms, vs2 of vzext and vsext up to vf8
+    // Widening, narrowing and extension
     RQ_IALU: '{reads: 3'b011, max_ratio: {2'd0, 2'd3, 2'd1}, depth: {3'd2, 3'd2, 3'd2}, copy: 3'b000, mask: 1'b1},
-    // Widening multiplies and multiply-adds, addend or accumulator in c
+    // Widening multiply-adds, addend in c
     RQ_IMUL: '{reads: 3'b111, max_ratio: {2'd0, 2'd1, 2'd1}, depth: {3'd2, 3'd2, 3'd2}, copy: 3'b000, mask: 1'b1},
     RQ_FMA:  '{reads: 3'b111, max_ratio: {2'd0, 2'd1, 2'd1}, depth: {3'd2, 3'd4, 3'd2}, copy: 3'b010, mask: 1'b1},
     // Widening conversions spread vs2
     RQ_FDIV: '{reads: 3'b011, max_ratio: {2'd0, 2'd1, 2'd0}, depth: {3'd2, 3'd2, 3'd2}, copy: 3'b000, mask: 1'b1},
-    // vs1 and vs2 only, widening reductions spread vs2
+    // Widening reductions spread vs2
     RQ_PERM: '{reads: 3'b011, max_ratio: {2'd0, 2'd1, 2'd0}, depth: {3'd2, 3'd2, 3'd2}, copy: 3'b000, mask: 1'b1},
-    // Index and mask reads of the pre-pass and the data phase
+    // Index and mask reads
     RQ_LPX:  '{reads: 3'b001, max_ratio: {2'd0, 2'd0, 2'd0}, depth: {3'd2, 3'd2, 3'd2}, copy: 3'b000, mask: 1'b1},
     RQ_LDX:  '{reads: 3'b001, max_ratio: {2'd0, 2'd0, 2'd0}, depth: {3'd2, 3'd2, 3'd2}, copy: 3'b000, mask: 1'b1},
-    // Write permission of loads, mask bits only
+    // Load write permission, mask only
     RQ_LDW:  '{reads: 3'b000, max_ratio: {2'd0, 2'd0, 2'd0}, depth: {3'd2, 3'd2, 3'd2}, copy: 3'b000, mask: 1'b1},
     // Store data
     RQ_STD:  '{reads: 3'b001, max_ratio: {2'd0, 2'd0, 2'd0}, depth: {3'd2, 3'd2, 3'd2}, copy: 3'b000, mask: 1'b1}
