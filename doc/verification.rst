@@ -690,11 +690,19 @@ fair comparison.
      - 131 s
      - 1.3 GB
 
-On the netlist of this build (795,178 cells and 44 register-file macros),
-both targets pass. ``make netlist-test`` wrote the netlist with its cells in
-place in 44 s. Verilator then built the testbench on it in 1,062 s (90 s
-elaboration, 517 s conversion and 381 s of C++ on two jobs) at a peak of
-6.4 GB, and ``top/top smoke 1`` ran its 628 cycles and 22 responses in 10 s.
+Both targets pass on the netlist of the whole-design run at this build's
+start (799,911 cells with the register-file macros, see `Whole-design
+synthesis`_). ``make netlist-test`` wrote the netlist with its cells in place
+and built the testbench on it in Verilator in 1,146 s at a peak of 6.5 GB, and
+``top/top smoke 1`` passed on it. ``make netlist-reset`` built it in Icarus in
+100 s at a peak of 9.3 GB, and all 12 control outputs, ``resp_o`` included,
+were known after reset.
+
+They also passed on the previous build's netlist (795,178 cells and 44
+register-file macros). There the cells were written in place in 44 s.
+Verilator then built the testbench in 1,062 s (90 s elaboration, 517 s
+conversion and 381 s of C++ on two jobs) at a peak of 6.4 GB, and
+``top/top smoke 1`` ran its 628 cycles and 22 responses in 10 s.
 ``make netlist-reset`` built in Icarus in 142 s at a peak of 9.3 GB and ran
 in 90 s. Verilator reports ``UNOPTFLAT`` on the output vector of the
 decoder and a few nets that feed it, because it orders a vector as one
@@ -710,7 +718,7 @@ checks the unit alone, on those of the outputs above that it has and on every
 other ``*_valid_o`` and ``*_ready_o`` output, which must be known after
 reset. A unit with none of them fails.
 
-Two units were run this way on this build. The netlist of ``mvu_issue``
+Two units were run this way on the previous build. The netlist of ``mvu_issue``
 (32,904 cells) passes ``top/top smoke 1`` and the reset test on six
 outputs. The netlist of ``mvu_fma`` (152,755 cells) passes
 ``top/top fp_random 1``, 12,363 cycles and 744 responses, after a build of
@@ -1013,9 +1021,317 @@ register and all of memory at the end, and fails when any pairing is under
 90 %. A conflicting pair takes a quarter of the instructions, so a pair read
 at half rate shows as 80 %.
 
+Results in detail
+=================
+
+Features of this build
+----------------------
+
+* Decode and every legality check of V 1.0 and Zvfh, as Spike applies them.
+* ``vsetvl``, ``vsetvli`` and ``vsetivli``, and the vector CSRs (``vstart``,
+  ``vxsat``, ``vxrm``, ``vcsr``, ``vl``, ``vtype``, ``vlenb``), which are
+  forwarded as Zicsr instructions.
+* The integer ALU at one group per cycle. It covers add, subtract, logic,
+  shifts, min and max, compares into masks, merge and moves, add and
+  subtract with carry, widening add and subtract, extension, narrowing shifts
+  and whole-register moves. Its fixed-point instructions (saturating and
+  averaging add and subtract, scaling shifts, narrowing clips) round by
+  ``vxrm`` and set ``vxsat``.
+* Integer multiply, multiply-add, their widening forms and ``vsmul`` at one
+  group per cycle, and divide and remainder with the specification's results
+  for division by zero and overflow (``mvu_imul``).
+* FP add, subtract, multiply and the eight fused multiply-adds with their
+  widening forms in FP16, FP32 and FP64, at one group per cycle in six stages
+  and with subnormals at full rate (``mvu_fma``).
+* FP divide and square root by SRT iteration in each lane, conversions
+  including round to odd and the 8-bit forms of Zvfh, ``vfrec7`` and
+  ``vfrsqrt7``, compares, classify, min, max and sign injection
+  (``mvu_fdiv``).
+* Reductions (integer, widening, FP ordered and the fixed unordered tree),
+  slides, gathers, ``vcompress``, mask logic, ``vcpop``, ``vfirst``,
+  ``vmsbf``, ``vmsif``, ``vmsof``, ``viota``, ``vid`` and the scalar moves,
+  with a three-stage FP adder of its own (``mvu_perm``).
+* Unit-stride, strided, indexed (ordered and unordered) and segment loads and
+  stores at EEW 8 to 64, masked and resuming from ``vstart``, mask loads and
+  stores, whole-register loads and stores, and fault-only-first loads, with
+  a translation pre-pass per page and precise traps. Unit-stride segment
+  accesses move whole beats, in the bursts that a unit-stride access of the
+  same bytes would use, and write whole register groups.
+* Kill, registered at the port, with completion of the committed
+  instructions, in-order responses, the bus-error interrupt and the idle
+  output. A memory instruction commits at its first bus request, so repeated
+  interrupt kills cannot hold it back forever.
+
+How make check runs
+-------------------
+
+``make check`` first makes the test inputs, which are the FP vector samples
+and the images and replay files of the Spike programs. It then runs
+``make lint``, ``make elab``, ``make formal``, ``make coverage`` and
+``make mutants`` side by side. Each prints its wall time and exit status, and
+a failure of one does not stop the others. Because ``make coverage`` gives
+the verdicts of ``make test`` (see `Coverage`_), the test list runs once.
+
+The test runner schedules the bench builds and the runs with make, so the
+tests of a bench start as soon as that bench is built. The mutant runner
+builds each bench unmutated first and then each mutant through ccache, which
+serves all of a mutant's C++ except that of the mutated module.
+
+The results table gives the wall time of ``.ci/run`` on a clean clone. Its
+CPU time was not measured, so we do not know how long it needs on two cores.
+The previous build's run took 184 CPU-minutes, before the mutants were built
+through ccache. The longest part is the coverage run of the test list.
+
+Build of each figure
+--------------------
+
+Every figure of the measured-results table was measured on this build's RTL,
+except the acceptance runs of ``make fpvec`` and the top-level testbench
+speed. The acceptance runs of the FP divide unit and of the reduction adder
+were made on the previous build, whose RTL of those two units is the same.
+
+Unit synthesis
+--------------
+
+Each row of the area table is one unit synthesized alone with
+``make synth-<unit>`` on this build's RTL, after the unit-boundary registers.
+The cell counts leave out the register-file macros, and in ``mvu_lsu_data``
+the two field buffers of the segment path and the error-address table of its
+read ids are such macros. Five units are past their budget, all within a tenth
+of it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 15 65
+
+   * - Unit
+     - Past budget
+     - Note
+   * - ``mvu_perm``
+     - 7.2 %
+     - It registers every port now and was 70,797 cells before.
+   * - ``mvu_vrf``
+     - 6.6 %
+     - About 3,000 cells are buffers on operand fields that are constant
+       zero, because a requester never reads that operand. The unit's ports
+       force these fields on it.
+   * - ``mvu_fdiv``
+     - 2.0 %
+     -
+   * - ``mvu_lsu_addr``
+     - 1.1 %
+     -
+   * - ``mvu_lsu_data``
+     - 1.0 %
+     -
+
+``mvu_perm`` meets 400 MHz alone with +85 ps, on a path through the mask
+engine's table lookup (``make synth-mvu_perm``). The registers on its ports
+cost it about 6 % of its own throughput in ``unit/perm compress 1`` and
+``scalar 1``, because requests, writes and completions leave a cycle later.
+
+Whole-design synthesis
+----------------------
+
+``make synth`` of the whole of ``mvu_top`` last ran on the RTL at the start
+of this build. That RTL is the previous build's with its commit-pointer
+registers, before the other unit-boundary registers of this build. The run
+gives 799,911 cells and a worst setup slack of +151 ps at the slow corner,
+with no failing endpoint among 70,044.
+
+The worst path lies inside ``mvu_imul``, from the operand stage into its
+divider's quotient register. This build shortens it by registering the
+divider's table entry at operand capture. The worst path across a unit
+boundary (+234 ps) runs from the state of the reduction engine in
+``mvu_perm`` into an operand collector of ``mvu_vrf``, and ``mvu_perm`` now
+sends its requests from a register.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20
+
+   * - Unit
+     - Cells
+   * - ``mvu_fma``
+     - 153,827
+   * - ``mvu_imul``
+     - 128,150
+   * - ``mvu_vrf``
+     - 106,415
+   * - ``mvu_fdiv``
+     - 104,555
+   * - ``mvu_perm``
+     - 69,619
+   * - ``mvu_lsu_data``
+     - 65,275
+   * - ``mvu_seq``
+     - 51,559
+   * - ``mvu_ialu``
+     - 47,914
+   * - ``mvu_lsu_addr``
+     - 39,474
+   * - ``mvu_issue``
+     - 32,846
+   * - top level
+     - 277
+
+The largest parts in that run are these.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 30
+
+   * - Part
+     - Cells
+   * - lanes of ``mvu_fma``
+     - 144,121
+   * - lanes of ``mvu_fdiv``
+     - 92,933
+   * - lanes of ``mvu_imul``, with its divider
+     - 92,110 (divider 17,736)
+   * - lanes of ``mvu_ialu``
+     - 35,420
+   * - operand collectors of ``mvu_vrf``
+     - 82,562
+   * - scoreboard of ``mvu_seq``
+     - 39,201
+   * - own control of the memory units
+     - 25,546 in ``mvu_lsu_data``, 16,439 in ``mvu_lsu_addr``
+   * - walker of the memory units
+     - 19,120
+   * - store beat stage of the memory units
+     - 16,619
+   * - the three engines of ``mvu_perm``
+     - 24,643, 24,589 and 19,412
+
+Layout runs
+-----------
+
+Every unit of the layout table was laid out alone by ``make pnr`` with two
+threads, from ``syn/config.mk`` and ``syn/constraint.sdc``.
+``mvu_imul_lane`` and ``mvu_fdiv_lane`` took 2.4 and 2.6 hours from global
+routing on, at up to 7.0 GB each, and their RTL has not changed in this
+build.
+
+``make pnr`` has completed three of its twelve units, each with every net
+routed, no DRC violation and positive setup and hold slack at both corners.
+The other nine stand as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Unit
+     - State
+   * - ``mvu_perm_mask``
+     - stopped in detailed routing at 1,592 violations after its second
+       iteration, for lack of time and memory on a shared machine
+   * - ``mvu_perm_red``, ``mvu_perm_move``
+     - ran to global routing with positive slack at both corners (estimated
+       parasitics) on the previous build's RTL. This build changed all three
+       permutation engines, so they must be laid out again.
+   * - ``mvu_vrf_lane``, ``mvu_issue``, ``mvu_lsu_addr``, ``mvu_fma_lane``,
+       ``mvu_lsu_data``
+     - not started
+   * - ``mvu_seq``
+     - not laid out, because it has 53,982 cells, no lane or engine module
+       and no size parameter
+
+A unit takes two to three hours with two threads on our shared machine, and
+``make pnr`` stops at the first unit that fails unless it runs with ``-k``.
+The fast-corner Liberty files have arcs on XOR2, XNOR2 and half-adder cells
+that the slow-corner ones lack (STA-1111 warnings), so the fast-corner timing
+of those cells may be off.
+
 Known issues
 ============
 
-The known issues of this build are listed in the README, a line and a reason
-each, and the tests that fail on the current design are listed in
-``dv/known_failures.txt``.
+The README lists each known issue of this build in one line with its reason,
+and the tests that fail on the current design are listed in
+``dv/known_failures.txt``. The longer stories follow here. Those of the
+layout runs, the whole-design synthesis and the CI time are given under
+`Layout runs`_, `Whole-design synthesis`_ and `How make check runs`_.
+
+Unit-stride segment accesses
+----------------------------
+
+The field buffers take each beat apart into field elements, and put it back
+together, at one field element per cycle, so an EEW 8 segment access moves
+about one byte per cycle. The runs of a masked segment access break at each
+inactive segment, so a line can be read or written twice. When a fault or a
+fault-only-first trim falls in the last segment, a load writes every field of
+each group it touches and enables no byte for a field that has no element.
+The load merge is still about 2,500 cells larger than before whole-beat
+segments.
+
+Kill behind a committed load
+----------------------------
+
+A memory instruction commits at its first bus request, so a kill that
+follows must wait for its response, which comes only when its whole pre-pass
+has cleared. For an ordered indexed load over many pages the pre-pass runs
+only a few elements ahead of the data phase. The README's figure comes from
+``top/top mem_irq_progress 1``, a 512-element ``vloxei8.v`` on a 200-cycle
+memory, and is its longest time from ``kill_i`` to ``kill_done_o``.
+
+Channels with logic on both sides
+---------------------------------
+
+Besides the four channels of the README, the dispatch ready of
+``mvu_lsu_addr`` leaves through one AND with the reset. The architecture
+document (section "Unit boundaries") gives the reason for each and what a
+register would cost. For example, a register on ``wr_done`` or
+``vrf_rq_valid``, which form the chaining loop, makes chaining from the ALU to
+the ALU 4 cycles. The logic levels were counted on each unit synthesized
+alone. Where only the near side of a channel changed, its depth on the far
+side was not measured again.
+
+Bounded memory proofs
+---------------------
+
+The proofs of the load drain and the store side are bounded at depths 10 and
+7, which reach the first register writes of one load and the first W beat of
+a store. They leave out unit-stride segment runs. With segment runs the load
+drain proof fails at step 7 on ``ByteBeforeCompletion``. Its watched-byte
+checker places the bytes of a run in one register group, while a segment run
+spreads them over several, and the counterexample was not analysed further.
+Segment data is checked in simulation against the reference model.
+
+The proofs also leave out masked writes, error responses, the ordering
+between loads and stores, and W beats sent ahead of their AW. The absolute
+bound of the arbiters holds only for the oldest bid of a bank, and younger
+bids can wait without bound behind older traffic. The pre-pass rule is proved
+for compute writes only, since ``mvu_seq`` does not gate memory writes. In CI
+the sequencer and the read side of the load path are proved at reduced size,
+and ``make formal FORMAL_FULL=1`` adds the full-size sequencer and the full
+cover of the load drain.
+
+Coverage before reset
+---------------------
+
+A point reached before reset, while the flops hold random initial values,
+counts as covered. The exclusion of the ``default`` arm of
+``mvu_vrf_write_arb`` claims that the arm cannot be reached, yet
+``top/top ialu 2`` and ``ldst 2`` reach it, most likely in that way. The
+exclusion of arms that end in ``return`` removes 109 points that Verilator
+cannot count, as the ``make coverage`` report gives.
+
+Chaining from the ALU into a store
+----------------------------------
+
+Chaining from the ALU to a store at LMUL 8 measures 3 cycles inside the
+block, but the wait is not in the chaining loop. In
+``top/top chain_latency 1`` the store's first data request reaches
+``mvu_seq`` 8 cycles after the store's dispatch and 3 cycles after the first
+write of the ``vadd``, and ``mvu_seq`` forwards it in the cycle it arrives.
+The 3 cycles are the store's own start-up in the memory units. The operand
+read-ahead of the register file made them visible by moving the first write
+of the ``vadd`` a cycle earlier, and the figure was 2 cycles before.
+
+Protocol models
+---------------
+
+The specification allows a flushed pre-pass to withdraw its TLB request. The
+RTL never does, and the models, which take a request in the step that raises
+it, do not cover it. Each program of the models has at most one interrupt, so
+a livelock under repeated kills cannot show.
