@@ -1,6 +1,6 @@
 # Matera-VPU
 
-Matera-VPU is a RISC-V vector unit for the ratified V extension plus Zvfh with
+Matera-VPU is a RISC-V vector unit for V 1.0 plus Zvfh with
 VLEN 512 and ELEN 64. One copy sits beside each RV64 core. It receives vector
 instructions after scalar commit, answers each of them in order, translates its
 own addresses through the core's TLB and moves data over a 256-bit AXI4 master.
