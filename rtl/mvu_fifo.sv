@@ -1,4 +1,4 @@
-// Synchronous FIFO with registered storage and valid/ready on both sides
+// Synchronous FIFO with valid/ready on both sides
 `include "mvu_assert.svh"
 
 module mvu_fifo #(
@@ -68,7 +68,7 @@ module mvu_fifo #(
     end
   end
 
-  // Storage is data only and is not reset
+  // Storage, not reset
   always_ff @(posedge clk_i) begin
     if (push && !flush_i) begin
       storage_q[tail_q] <= push_data_i;

@@ -1,4 +1,4 @@
-// Leading-zero counter as a balanced tree of halves; all-zero input gives WIDTH and sets empty_o
+// Leading-zero counter built as a tree of halves
 `include "mvu_assert.svh"
 
 module mvu_lzc #(
@@ -39,7 +39,7 @@ module mvu_lzc #(
         .empty_o(low_empty)
     );
 
-    // The high half is a power of two, so its full count is HighW
+    // An empty high half counts HighW zeros because its width is a power of two
     assign count_o = high_empty ? CountW'(HighW) + CountW'(low_count) : CountW'(high_count);
     assign empty_o = high_empty && low_empty;
   end

@@ -1,9 +1,4 @@
-// One-read one-write RAM with bit write enables. The read is synchronous
-// (data in the cycle after rd_en, held until the next read), and a read of the
-// address being written returns the old word. Synthesis with MVU_RAM_MACRO
-// builds it from ASAP7 fakeregfile_128x64 macros, side by side across the
-// width and using the low words when DEPTH is under 128. Every other build
-// keeps the flop body.
+// One-read one-write RAM with bit write enables
 `include "mvu_assert.svh"
 
 module mvu_ram_1r1w #(
@@ -21,8 +16,11 @@ module mvu_ram_1r1w #(
   input  logic [WIDTH-1:0] wr_mask_i
 );
 
+  // The read data is held until the next read, and a read of the word being
+  // written returns the old word.
 `ifdef MVU_RAM_MACRO
 
+  // ASAP7 macros side by side across the width, low words only below depth 128
   localparam int unsigned MacroDepth = 128;
   localparam int unsigned MacroWidth = 64;
   localparam int unsigned MacroAddrW = 7;
@@ -59,6 +57,7 @@ module mvu_ram_1r1w #(
 
 `else
 
+  // Flop body
   logic [WIDTH-1:0] mem_q[DEPTH];
 
   always_ff @(posedge clk_i) begin
