@@ -1,9 +1,9 @@
 // FP fused multiply-add unit. Instructions wait in a slot-indexed table and
-// an order queue, and a stepper issues one operand request per destination
-// group while it holds a write-back credit for it. Operands enter a six-stage
-// pipeline across four lanes that never stalls, and results wait in the
+// an order queue, and a stepper sends one operand request per destination
+// group while it holds a write-back credit. Operands enter a six-stage
+// pipeline over four lanes that never stalls, and results wait in the
 // write-back buffer for their register file write. Completion follows the
-// write of the last group, with the flags of the active elements.
+// last group's write and carries the flags of the active elements.
 `include "mvu_assert.svh"
 
 module mvu_fma
@@ -71,8 +71,8 @@ module mvu_fma
     return 3'(ElemLogMax) - 3'(width);
   endfunction
 
-  // Scalar operand replicated over a lane. A widening op gets it at SEW in
-  // the low half of each wide slot, the way the register file spreads vectors.
+  // Scalar over a lane. A widening op gets it at SEW in the low half of each
+  // wide slot, as the register file spreads vectors.
   function automatic logic [LANE_W-1:0] scalar_lane(input logic [XLEN-1:0] value,
                                                     input vsew_e width, input logic widen);
     logic [LANE_W-1:0] slot;
@@ -90,9 +90,9 @@ module mvu_fma
     endcase
   endfunction
 
-  // Selector of one source for one step. A narrow source is spread over two
-  // steps, read at the first and reused at the second, and its final use
-  // carries last even when it only reuses the held group.
+  // Source selector of one step. A narrow source spans two steps, read at the
+  // first and reused at the second, and its final use carries last even when
+  // it only reuses the held group.
   function automatic opnd_sel_t source_select(
       input logic use_source, input logic [VREG_W-1:0] vreg, input vsew_e eew, input vsew_e width,
       input logic [StepW-1:0] step, input logic first, input logic final_step);
@@ -151,8 +151,7 @@ module mvu_fma
     fmt_b = disp_entry.eew_b;
     fmt_c = disp_entry.width;
 
-    // Operand routing: adds multiply vs2 by one, vfmul adds a signed zero,
-    // vfmacc and relatives add vd, vfmadd and relatives multiply by vd
+    // Operand routing
     disp_entry.ctl = '0;
     disp_entry.ctl.fmt_dst = disp_entry.width;
     disp_entry.ctl.rm = disp_uop.frm;
@@ -215,10 +214,8 @@ module mvu_fma
   logic                             order_pop;
   logic   [$clog2(NUM_SLOTS+1)-1:0] order_count;
 
-  // The order queue holds each slot at most once, and the sequencer gives a
-  // slot out again only after it has completed here, so the queue never
-  // fills. The unit is always ready, which keeps the sequencer's dispatch
-  // handshake out of our logic.
+  // Always ready. The order queue holds each slot at most once and a slot is
+  // given out again only after it completes here, so the queue never fills.
   assign disp_ready_o = 1'b1;
   assign disp_fire = disp_valid_i;
 
@@ -324,9 +321,9 @@ module mvu_fma
   assign rq_valid_o = rq_valid_q;
   assign rq_o = rq_q;
 
-  // Operand register. Every step in flight holds a credit, so operands are
-  // always taken. The step's table entry is read here already, so that the
-  // lanes see their controls straight from a register.
+  // Operand register. Operands are always taken because every step in flight
+  // holds a credit. We read the step's table entry here so the lanes get
+  // their controls from a register.
 
   logic                     op_valid_q;
   logic   [     SLOT_W-1:0] op_slot_q;
@@ -441,7 +438,7 @@ module mvu_fma
     );
   end
 
-  // Per-element flags of the last stage, in element order of the group
+  // Last-stage flags in group order
   logic [MASK_STEP_W-1:0][4:0] elem_flags;
   logic [GROUP_BYTES-1:0] result_be;
   logic [4:0] step_flags;
@@ -480,11 +477,9 @@ module mvu_fma
     end
   end
 
-  // Write-back buffer. Every step writes one whole group and carries last,
-  // so a step with no active element takes an entry too and goes out as a
-  // write with no enables. That keeps completion behind the last step, and
-  // the group's last mark reaches the register file. It also lets the write
-  // valid come straight from the buffer's head register.
+  // Write-back buffer. A step with no active element still takes an entry and
+  // goes out as a write with no enables, to keep completion behind the last
+  // step and to bring the group's last mark to the register file.
 
   wb_ctl_t                          wb_push_ctl;
   logic                             wb_valid;
@@ -559,14 +554,14 @@ module mvu_fma
   end
 
   assign cpl_valid_o = cpl_valid_q;
-  // vxsat and scalar are constant zero, so only slot and fflags are registered
+  // Completion record
   always_comb begin
     cpl_o = '0;
     cpl_o.slot = cpl_slot_q;
     cpl_o.fflags = cpl_fflags_q;
   end
 
-  // Slot occupancy, for the checks below
+  // Slot occupancy for checks
   always_comb begin
     busy_d = busy_q;
     if (cpl_valid_q) begin
@@ -585,7 +580,7 @@ module mvu_fma
     end
   end
 
-  // Steps between request and write-back buffer, for the credit check
+  // Steps in flight for the credit check
   logic [CreditW:0] in_flight_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -597,7 +592,7 @@ module mvu_fma
     end
   end
 
-  // Decode fields this unit does not use, and entry fields a stage does not read
+  // Unused decode and entry fields
   logic unused_fields;
   assign unused_fields = ^{head, exec, disp_uop.unit, disp_uop.lmul, disp_uop.eew_d,
                            disp_uop.eew_a, disp_uop.eew_b, disp_uop.mask_dst, disp_uop.vta,

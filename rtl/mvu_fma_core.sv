@@ -1,10 +1,9 @@
-// Segmented FMA datapath of one lane: one FP64, two FP32 or four FP16
-// multiply-adds per cycle. Each element has its own first stage
-// (mvu_fma_front) and its own rounding, while alignment, the final add,
-// magnitude and normalization run on one 165-bit frame that is split into
-// one, two or four sections by the destination format. A section is exactly
-// the sum window of its element (3P+6 bits, worked modulo its width), and a
-// zero gap bit between sections takes the carry out of the lower one.
+// Segmented FMA datapath of one lane, with one FP64, two FP32 or four FP16
+// multiply-adds per cycle. Each element has its own first stage and its own
+// rounding, while alignment, the final add, magnitude and normalization run on
+// one 165-bit frame split into one, two or four sections by the destination
+// format. A section is the sum window of its element (3P+6 bits, worked modulo
+// its width), and a zero gap bit between sections takes the lower one's carry.
 `include "mvu_assert.svh"
 
 module mvu_fma_core
@@ -27,7 +26,7 @@ module mvu_fma_core
   localparam int unsigned NoElem = 15;
   localparam int unsigned ShiftW = 8;
 
-  // Modes, by destination format
+  // Modes by destination format
   localparam logic [1:0] Mode64 = 2'd0;
   localparam logic [1:0] Mode32 = 2'd1;
   localparam logic [1:0] Mode16 = 2'd2;
@@ -38,7 +37,7 @@ module mvu_fma_core
   localparam int unsigned FlagUf = 1;
   localparam int unsigned FlagNx = 0;
 
-  // Element 0 is the FP64 one, 1 and 2 the FP32 ones, 3 to 6 the FP16 ones
+  // Elements 0 for FP64, 1 and 2 for FP32, 3 to 6 for FP16
   function automatic int unsigned prec_of(input int unsigned elem);
     return (elem == 0) ? 53 : (elem < 3) ? 24 : 11;
   endfunction
@@ -78,7 +77,7 @@ module mvu_fma_core
     return map;
   endfunction
 
-  // Element owning each frame bit in each mode, NoElem for a gap
+  // Frame bit owners per mode
   localparam logic [NumModes-1:0][FrameW-1:0][3:0] ElemMap = elem_map();
 
   function automatic logic [1:0] mode_from(input vsew_e fmt);
@@ -100,7 +99,7 @@ module mvu_fma_core
     endcase
   endfunction
 
-  // Stage 1: one front end per element
+  // Stage 1, front ends
 
   logic      [NumElems-1:0][      52:0] sig_c;
   logic      [NumElems-1:0][ShiftW-1:0] shamt;
@@ -147,7 +146,7 @@ module mvu_fma_core
     s1_rm_q   <= ctl_i.rm;
   end
 
-  // Stage 2: align the addends and merge them into the product rows
+  // Stage 2, addend alignment and merge
 
   logic [NumElems-1:0][FrameW-1:0] addend_part;
   logic [NumElems-1:0][1:0][FrameW-1:0] prod_part;
@@ -165,7 +164,7 @@ module mvu_fma_core
       assign prod_part[elem][row] = FrameW'(s1_rows_q[row][ProdLow+:2*P]) << (Base + 2);
     end
 
-    // Addend bits shifted below the window only make a sticky bit
+    // Addend sticky below the window
     assign addend_sticky[elem] = !s1_elem[elem].addend_off &&
         (shamt[elem] > ShiftW'(2 * P + 4)) &&
         ((ShiftW + 1)'(tz[elem]) < (ShiftW + 1)'(shamt[elem]) - (ShiftW + 1)'(2 * P + 4));
@@ -231,7 +230,7 @@ module mvu_fma_core
     logic [FrameW-1:0] first_row;
     first_row = prod_placed[0];
 
-    // Invert for a subtraction; the +1 goes into a free low bit of a product row
+    // Invert for a subtraction and put the +1 into a free low bit of a product row
     for (int index = 0; index < FrameW; index++) begin
       int unsigned elem;
       section_mask[index] = 1'b0;
@@ -287,8 +286,7 @@ module mvu_fma_core
     s2_rm_q   <= s1_rm_q;
   end
 
-  // Stage 3: carry-propagate add. Both rows are zero in the gap bits, so no
-  // carry passes from one section into the next.
+  // Stage 3, carry-propagate add
 
   logic [FrameW-1:0] s3_sum_q;
   mid_t [NumElems-1:0] s3_elem_q;
@@ -302,9 +300,9 @@ module mvu_fma_core
     s3_rm_q   <= s2_rm_q;
   end
 
-  // Stage 4: magnitude and sign. With an addend sticky bit the sum was taken
-  // without the +1 of the negation, so the sticky stands for the fraction
-  // below and a negative sum is just inverted.
+  // Stage 4, magnitude and sign. With an addend sticky bit the negation's +1
+  // was left out, so a negative sum is only inverted and the sticky stands
+  // for the fraction below.
 
   logic [NumElems-1:0] sum_negative;
   logic [  FrameW-1:0] magnitude;
@@ -381,7 +379,7 @@ module mvu_fma_core
     s4_rm_q   <= s3_rm_q;
   end
 
-  // Stage 5: normalize each section, stopping at the element's emin
+  // Stage 5, normalize down to emin
 
   logic [NumElems-1:0][ShiftW-1:0] norm_shift;
   logic [NumElems-1:0] below_range;
@@ -498,7 +496,7 @@ module mvu_fma_core
     s5_rm_q   <= s4_rm_q;
   end
 
-  // Stage 6: round and pack each element in its own format
+  // Stage 6, round and pack
 
   logic [NumElems-1:0][63:0] elem_result;
   logic [NumElems-1:0][ 4:0] elem_flags;

@@ -1,8 +1,7 @@
 // Carry-save reduction of ROWS_IN rows to ROWS_OUT rows by levels of 3:2
-// counters, each level taking the rows in groups of three. Input row r is
-// ROW_W bits wide and is placed at bit r * ROW_STEP of the WIDTH-bit frame.
-// The placement is done here rather than by the caller because synthesis
-// keeps this module apart, and only zeros known inside it are optimized away.
+// counters. Input row r is placed at bit r * ROW_STEP of the WIDTH-bit frame.
+// We place the rows here rather than in the caller because synthesis keeps
+// this module apart and only optimizes away the zeros it sees inside.
 module mvu_fma_csa #(
     parameter int unsigned WIDTH = 8,
     parameter int unsigned ROWS_IN = 3,
@@ -37,8 +36,8 @@ module mvu_fma_csa #(
   localparam int unsigned Levels = level_count();
   localparam int unsigned RowsLeft = rows_at(Levels);
 
-  // Split per element for Verilator, which otherwise sees the levels as one
-  // circular signal
+  // Split per element so Verilator does not see the levels as one circular
+  // signal
   logic [WIDTH-1:0] level_rows[Levels+1][ROWS_IN]  /* verilator split_var */;
 
   for (genvar r = 0; r < ROWS_IN; r++) begin : g_input

@@ -1,8 +1,7 @@
-// First stage of one FMA element of precision P (53, 24 or 11 bits, that is
-// FP64, FP32 or FP16 results). It unpacks the operands, resolves the special
-// cases, and places the addend against the product in the element's sum
-// window of W = 3P+4 bits. Its outputs are registered and feed the element's
-// section of the shared datapath in mvu_fma_core.
+// First stage of one FMA element of precision P (53, 24 or 11 bits). It
+// unpacks the operands, resolves the special cases and places the addend
+// against the product in the element's sum window of 3P+4 bits. The outputs
+// are registered and feed the element's section of the shared datapath.
 module mvu_fma_front
   import mvu_pkg::*;
   import mvu_fma_pkg::*;
@@ -35,8 +34,7 @@ module mvu_fma_front
     logic           snan;
   } operand_t;
 
-  // The FP16 elements only see FP16 operands and the FP32 elements never
-  // FP64 ones, so their format decode is narrowed to what they can use
+  // Format decode narrowed to this element's formats
   function automatic vsew_e elem_fmt(input vsew_e fmt);
     if (P < 24) begin
       return SEW_16;
@@ -46,7 +44,7 @@ module mvu_fma_front
     return fmt;
   endfunction
 
-  // Unpacked value is sig * 2^(exp - (P-1)), and a subnormal keeps exp at emin
+  // The value is sig * 2^(exp - (P-1)), and a subnormal keeps exp at emin
   function automatic operand_t unpack(input logic [63:0] raw, input vsew_e fmt);
     operand_t        value;
     logic     [10:0] biased;
@@ -115,15 +113,14 @@ module mvu_fma_front
     op_a = unpack(m1_i, ctl_i.fmt_m1);
     op_b = unpack(m2_i, ctl_i.fmt_m2);
     op_c = addend_raw;
-    // The constant 1.0 of add and subtract enters the array in the lane, so
-    // only its exponent and class matter here
+    // Only the exponent and class of the constant 1.0 are used here because
+    // the lane puts its significand into the array
     if (ctl_i.sel_m2 == FSRC_CONST) begin
       op_b = '0;
     end
 
-    // A widened addend that is subnormal in its own format is normal in the
-    // destination format. It is normalized here, because the addend-anchored
-    // case below relies on a full-precision addend.
+    // Normalize a widened addend that was subnormal in its own format,
+    // because the addend-anchored case below needs a full-precision addend.
     addend_norm = (elem_fmt(ctl_i.fmt_add) != elem_fmt(ctl_i.fmt_dst)) && !op_c.sig[P-1] &&
         !op_c.zero;
     if (addend_norm) begin
@@ -152,10 +149,10 @@ module mvu_fma_front
     res_inf = !res_nan && (prod_inf || op_c.infinite);
     inf_sign = prod_inf ? sign_prod : sign_add;
 
-    // Addend placement against the product. An addend more than P+3 bits
-    // above the product goes to the top of the window and the product stays
-    // where it is, because below the addend's round bit it only acts as a
-    // sticky bit. A zero product takes the same path.
+    // Addend placement. An addend more than P+3 bits above the product goes
+    // to the top of the window and the product stays put, because below the
+    // addend's round bit it acts only as a sticky bit. A zero product takes
+    // the same path.
     exp_prod = op_a.exp + op_b.exp;
     exp_diff = op_c.exp - exp_prod;
     addend_off = 1'b0;
@@ -172,7 +169,7 @@ module mvu_fma_front
     end
   end
 
-  // Addend bits that fall below the window only make a sticky bit
+  // Addend trailing zeros for the sticky bit
   logic [P-1:0] addend_rev;
   logic         addend_empty;
 
@@ -206,7 +203,7 @@ module mvu_fma_front
     elem_o.exp <= exp_ref;
   end
 
-  // The lane routes the multiplicands' significands itself
+  // Significands routed by the lane
   logic unused_bits;
   assign unused_bits = ^{addend_empty, addend_raw_empty, ctl_i.sel_m1, ctl_i.rm, op_a.sig, op_b.sig};
 

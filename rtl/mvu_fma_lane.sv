@@ -1,8 +1,8 @@
-// One 64-bit lane of the FMA unit: one FP64, two FP32 or four FP16 operations.
-// A single 53 x 53 multiplier array serves every format. Narrower
-// significands sit in separate blocks of both inputs, partial products
-// across blocks are masked off, and each product lands in its own field of
-// the two carry-save rows, which the segmented core picks up per element.
+// One 64-bit lane of the FMA unit, with one FP64, two FP32 or four FP16
+// operations. A single 53 x 53 multiplier array serves every format.
+// Narrower significands sit in separate blocks of both inputs and partial
+// products across blocks are masked off, so each product lands in its own
+// field of the two carry-save rows that the segmented core picks up.
 module mvu_fma_lane
   import mvu_pkg::*;
   import mvu_fma_pkg::*;
@@ -19,8 +19,8 @@ module mvu_fma_lane
   localparam int unsigned MulW = 53;
   localparam int unsigned ProdW = 2 * MulW;
 
-  // Multiplier blocks: FP32 elements start at bits 0 and 29, FP16 elements
-  // at 0, 14, 28 and 42, so that no two products overlap
+  // FP32 blocks start at bits 0 and 29 and FP16 blocks at 0, 14, 28 and 42,
+  // which keeps the products apart
   localparam int unsigned Fp32Second = 29;
   localparam int unsigned Fp16Stride = 14;
 
@@ -39,7 +39,7 @@ module mvu_fma_lane
   localparam logic [MulW-1:0][MulW-1:0] Fp16Mask = block_masks(16);
   localparam logic [MulW-1:0][MulW-1:0] Fp32Mask = block_masks(32);
 
-  // Element slot of a lane word at the destination width, zero-extended
+  // Element slot, zero-extended
   function automatic logic [63:0] slot_of(input logic [63:0] word, input vsew_e fmt,
                                           input int unsigned elem);
     unique case (fmt)
@@ -58,7 +58,7 @@ module mvu_fma_lane
     endcase
   endfunction
 
-  // Significand with its hidden bit, top-aligned in 53 bits
+  // Top-aligned significand with hidden bit
   function automatic logic [MulW-1:0] significand(input logic [62:0] raw, input vsew_e fmt);
     unique case (fmt)
       SEW_16:  return {raw[14:10] != '0, raw[9:0], 42'b0};
@@ -67,7 +67,7 @@ module mvu_fma_lane
     endcase
   endfunction
 
-  // Multiplier inputs, one block per element
+  // Multiplier inputs
 
   logic [MulW-1:0] mul_x, mul_y;
   logic [MulW-1:0][MulW-1:0] block_mask;
@@ -104,7 +104,7 @@ module mvu_fma_lane
     endcase
   end
 
-  // Row i keeps only the bits of x in the block of bit i of y
+  // Cross-block partial product masks
   always_comb begin
     unique case (ctl_i.fmt_dst)
       SEW_16:  block_mask = Fp16Mask;

@@ -1,9 +1,9 @@
-// Types shared by the FMA unit, its lanes and its datapath cores
+// FMA unit types
 package mvu_fma_pkg;
   import mvu_pkg::*;
 
-  // Where a core operand comes from: vs1 or the scalar (A), vs2 (B), vd (C),
-  // or a constant (1.0 as multiplier, the product-signed zero as addend)
+  // Core operand source. A is vs1 or the scalar, and FSRC_CONST is 1.0 as a
+  // multiplier or a zero of the product's sign as the addend.
   typedef enum logic [1:0] {
     FSRC_A     = 2'd0,
     FSRC_B     = 2'd1,
@@ -24,10 +24,10 @@ package mvu_fma_pkg;
     frm_e     rm;
   } fma_ctl_t;
 
-  // Exponents in the datapath, unbiased with room for products and shifts
+  // Unbiased datapath exponent
   typedef logic signed [13:0] fma_exp_t;
 
-  // One element's state after the first stage
+  // Element state after stage 1
   typedef struct packed {
     logic           addend_off;
     logic           sign_prod;
@@ -40,7 +40,7 @@ package mvu_fma_pkg;
     fma_exp_t       exp;
   } fma_elem_t;
 
-  // Write-back buffer entry without its data
+  // Write-back entry control
   typedef struct packed {
     logic                   final_step;
     logic [SLOT_W-1:0]      slot;

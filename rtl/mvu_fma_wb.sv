@@ -1,8 +1,8 @@
-// Write-back buffer of the FMA unit. Entries (data, byte enables and write
-// control) sit in order in a 1R1W RAM, and only the pointers and the count
-// are flops. The RAM output register holds the head entry while it waits for
-// its write, and a pop reads the next entry so that the buffer still drains
-// one entry per cycle. An entry is readable from the cycle after its push.
+// Write-back buffer of the FMA unit, kept in order in a 1R1W RAM with only
+// the pointers and the count in flops. The RAM output register holds the head
+// entry while it waits for its write, and a pop reads the next entry so the
+// buffer still drains one entry per cycle. An entry is readable from the
+// cycle after its push.
 `include "mvu_assert.svh"
 
 module mvu_fma_wb
@@ -35,7 +35,7 @@ module mvu_fma_wb
   logic read;
   logic [EntryW-1:0] head_entry;
 
-  // Entries written before this cycle, once the popped one is gone
+  // Stored entries after the pop
   assign stored = count_q - CountW'(pop_i);
   assign read   = (stored != '0) && (pop_i || !head_loaded_q);
 
