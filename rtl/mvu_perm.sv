@@ -1,10 +1,9 @@
-// Permutation unit. Three engines share the unit's channels: reductions,
-// data moves (slides, gathers, compress) and mask operations with the scalar
-// moves. An instruction goes to its engine only while the other two are
-// idle, so requests, operands, writes and completions stay in program order
-// and the engines' outputs merge through an OR. Every port is registered in
-// this module: requests, writes and completions leave from registers, and
-// micro-ops and operands come in through buffers whose ready is a register.
+// Permutation unit with three engines sharing its channels, for reductions,
+// data moves and mask operations with the scalar moves. An instruction goes
+// to its engine only while the other two are idle, so requests, operands,
+// writes and completions stay in program order and the engines' outputs
+// merge through an OR. Every port is registered here, and micro-ops and
+// operands come in through buffers whose ready is a register.
 `include "mvu_assert.svh"
 
 module mvu_perm
@@ -66,8 +65,8 @@ module mvu_perm
   assign disp_ready_o = !disp_held_q;
   assign route_valid  = disp_held_q || disp_valid_i;
 
-  // Fields no engine reads are dropped, so the skid register does not hold
-  // them. The unit, vstart and mask_dst fields stay for the engines' checks.
+  // Drop the fields no engine reads so the skid register does not hold them.
+  // The unit, vstart and mask_dst fields stay for the engines' checks.
   always_comb begin
     route               = disp_held_q ? disp_skid_q : disp_i;
     route.uop.eew_d     = SEW_8;
@@ -111,9 +110,9 @@ module mvu_perm
     else if (route_take) owner_q <= target;
   end
 
-  // Operand buffer of two registers. The engines read the head register,
-  // which keeps the wide operand fanout off the input port, and a beat that
-  // arrives while the head waits lands in the spare register.
+  // Operand buffer of two registers. The engines read the head register to
+  // keep the wide operand fanout off the input port, and a beat arriving
+  // while the head waits lands in the spare.
   logic  opnd_head_valid_q;
   opnd_t opnd_head_q;
   logic  opnd_spare_valid_q;
@@ -207,12 +206,11 @@ module mvu_perm
   assign wr_valid_o = wr_valid_q;
   assign wr_o = wr_q;
 
-  // Completions. An engine reports a completion once its last write is in
-  // the write register, which may still be waiting for the register file, so
-  // the completion waits in the hold register until that write is taken.
-  // Every engine decides a completion only in a cycle where its wr_ready is
-  // high, and wr_ready is low while a completion waits, so a second one can
-  // never arrive behind it.
+  // Completions. An engine reports a completion once its last write is in the
+  // write register, so the completion waits in the hold register until that
+  // write is taken. A second one cannot arrive behind it because the engines
+  // decide completions only while wr_ready is high, and it is low while one
+  // waits.
   logic cpl_arrive;
   logic cpl_hold_valid_q;
   cpl_t cpl_hold_q;

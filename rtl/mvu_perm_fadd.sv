@@ -1,11 +1,10 @@
-// FP adder of the reduction engine, for the sums, minima and maxima of
-// vfred* and vfwred*. Every format runs on one 64-bit datapath: we keep each
-// exponent in its own bias and left-align the significand in 53 bits, so only
-// the rounding position and the overflow limit depend on the format. The
-// stages unpack, order and swap, then align and add, normalize, and round and
-// pack. FADD_STAGES of 3 drops the register between add and normalize. Min and
-// max send the chosen operand through the same path with a zero addend, which
-// is exact.
+// FP adder of the reduction engine for the sums, minima and maxima of vfred*
+// and vfwred*. Every format runs on one 64-bit datapath because we keep each
+// exponent in its own bias and left-align the significand in 53 bits, which
+// leaves only the rounding position and the overflow limit to the format.
+// FADD_STAGES of 3 drops the register between add and normalize. Min and max
+// send the chosen operand through the same path with a zero addend, which is
+// exact.
 `include "mvu_assert.svh"
 
 module mvu_perm_fadd
@@ -66,7 +65,7 @@ module mvu_perm_fadd
     logic                  sign;
   } common_t;
 
-  // Exponent zero-extended from its field, fraction left-aligned in 52 bits
+  // Unpack with the fraction left-aligned
   function automatic operand_t unpack(input vsew_e fmt, input logic [63:0] value);
     operand_t unpacked;
     logic     exp_ones;
@@ -98,7 +97,7 @@ module mvu_perm_fadd
     return unpacked;
   endfunction
 
-  // Stage 1: unpack, order and swap
+  // Stage 1, order and swap
 
   operand_t              a;
   operand_t              b;
@@ -125,7 +124,7 @@ module mvu_perm_fadd
   assign b = unpack(fmt_i, b_i);
   assign is_add = op_i == FADD_ADD;
 
-  // Exponent and fraction side by side order the magnitudes of one format
+  // Field and fraction together order the magnitudes of one format
   assign b_larger = {b.field, b.frac} > {a.field, a.frac};
   assign a_below = (a.sign != b.sign) ? a.sign : a.sign ^ b_larger;
 
@@ -176,7 +175,7 @@ module mvu_perm_fadd
     s1_eff_sub_q <= is_add && a.sign != b.sign;
   end
 
-  // Stage 2: align and add, with a register after it in the four-stage build
+  // Stage 2, align and add
 
   logic [AlignW-1:0] shifted;
   logic [AlignW-1:0] aligned;
@@ -274,8 +273,7 @@ module mvu_perm_fadd
 
   assign sum_zero = added_sum == '0;
 
-  // An exact zero sum is +0, or -0 when rounding down, unless both addends
-  // were zeros of the same sign
+  // Exact zero sign
   always_comb begin
     norm_d = added;
     if (sum_zero && added_eff_sub) norm_d.sign = added.rm == FRM_RDN;
@@ -295,7 +293,7 @@ module mvu_perm_fadd
     norm_sig_q <= added_sum << lead_zeros;
   end
 
-  // Last stage: round and pack
+  // Last stage, round and pack
 
   logic [SigW-1:0] keep_mask;
   logic [SigW-1:0] step;
@@ -365,7 +363,7 @@ module mvu_perm_fadd
   assign incremented = {1'b0, truncated} + {1'b0, step};
   assign rounded = round_up ? incremented : {1'b0, truncated};
 
-  // A carry out leaves the fraction zero and bumps the exponent
+  // Rounding carry out
   always_comb begin
     if (rounded[SigW]) exp_final = norm_exp_q + ExpW'(1);
     else if (rounded[SigW-1]) exp_final = norm_exp_q;
@@ -375,8 +373,8 @@ module mvu_perm_fadd
   assign overflow = exp_final >= exp_limit;
   assign inexact  = guard || sticky;
 
-  // An inexact sum is never tiny, because the addends and the subnormals
-  // share one quantum, so UF stays clear
+  // UF stays clear because an inexact sum is never tiny, as the addends and
+  // the subnormals share one quantum
   always_comb begin
     logic              sign;
     logic [FieldW-1:0] field;

@@ -1,7 +1,6 @@
 // Exact FP16 to FP32 and FP32 to FP64 widening of the reduction engine, as
-// vfwcvt.f.f.v does it. Both formats share one 23-bit normalizer with the
-// narrow fraction left-aligned, so a subnormal source turns into a normal
-// result. Every NaN widens to the canonical NaN, and a signaling one raises NV.
+// vfwcvt.f.f.v does it. Both formats share one 23-bit normalizer for
+// subnormal sources, and every NaN widens to the canonical NaN.
 `include "mvu_assert.svh"
 
 module mvu_perm_fwiden

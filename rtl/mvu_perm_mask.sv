@@ -1,10 +1,9 @@
-// Mask engine of the permutation unit: mask logic, vcpop, vfirst, vmsbf,
+// Mask engine of the permutation unit for mask logic, vcpop, vfirst, vmsbf,
 // vmsif, vmsof, viota, vid and the scalar moves. A stepper walks each
-// instruction in order, one operand request per mask group (256 mask bits)
-// or per destination group for viota and vid. Each operand beat is held in
-// an operand register and computed from there into a single write register,
-// and a group whose enables split bytes leaves as a byte-enabled full write
-// followed by 32-bit mask runs.
+// instruction in order with one operand request per mask group (256 mask
+// bits), or per destination group for viota and vid. Each beat is computed
+// into a single write register, and a group whose enables split bytes leaves
+// as a byte-enabled full write followed by 32-bit mask runs.
 `include "mvu_assert.svh"
 
 module mvu_perm_mask
@@ -38,11 +37,11 @@ module mvu_perm_mask
     output logic cpl_valid_o,
     output cpl_t cpl_o,
 
-    // No instruction held and no request, operand or write outstanding
+    // Nothing held or outstanding
     output logic idle_o
 );
 
-  // viota and vid at LMUL 8 take 16 steps, every other instruction one or two
+  // viota and vid at LMUL 8 take 16 steps
   localparam int unsigned StepW = 4;
   localparam int unsigned CtxFinal = StepW;
   localparam int unsigned CtxLimit = CtxFinal + 1;
@@ -92,7 +91,7 @@ module mvu_perm_mask
     endcase
   endfunction
 
-  // Elements per group at SEW, as a power of two
+  // Log2 of elements per group
   function automatic logic [2:0] elem_log(input vsew_e sew);
     return 3'(ElemLogMax) - 3'(sew);
   endfunction
@@ -246,15 +245,14 @@ module mvu_perm_mask
     empty_retire = order_valid && head.empty && (steps_out_q == '0) && wr_ready_i;
     order_pop = (step_issue && step_final) || empty_retire;
 
-    // Element ops step through destination groups, the rest through mask groups
+    // Element ops step by destination group
     step_base = ELEM_IDX_W'(step) << elem_log(head.sew);
     next_base = step_base[7:0] + (8'd1 << elem_log(head.sew));
     boundary = (next_base == 8'd0);
     mask_step_group = GROUP_IDX_W'(step);
     elem_step_group = GROUP_IDX_W'(step_base >> MaskGroupLog);
 
-    // Body bits of a mask group, or elements of a destination group, that
-    // the step covers. They travel in ctx to keep vl off the beat's path.
+    // Step limit. It travels in ctx to keep vl off the beat's path.
     elem_count = ElemCountW'(MAX_GROUP_ELEMS) >> head.sew;
     group_start = (VL_W + 1)'(step) << MaskGroupLog;
     if (head.kind inside {KIND_IOTA, KIND_ID}) begin
@@ -340,7 +338,7 @@ module mvu_perm_mask
   assign rq_valid_o = rq_valid_q;
   assign rq_o = rq_q;
 
-  // Operand beats, computed where they stand in the unit's operand head register
+  // Operand beats
 
   entry_t                             beat;
   logic     [             SLOT_W-1:0] beat_slot;
@@ -378,8 +376,8 @@ module mvu_perm_mask
   logic     [         NumWindows-1:0] s_windows;
   logic                               s_full;
 
-  // The slot of every issued step is queued, so the next beat's table entry
-  // is read from registers instead of from opnd_i.slot, which arrives late
+  // Queue the slot of every issued step so the next beat's table entry comes
+  // from registers, because opnd_i.slot arrives late
   mvu_fifo #(
       .DEPTH (BeatSlots),
       .data_t(logic [SLOT_W-1:0])
@@ -397,9 +395,9 @@ module mvu_perm_mask
   );
 
   assign beat = table_q[beat_slot];
-  // The beat is taken when its step moves to the write stage. Until then it
-  // stays in the operand head register of mvu_perm, which is why the engine
-  // keeps no copy of it and reads it straight from its input.
+  // The beat stays in the operand head register of mvu_perm until its step
+  // moves to the write stage, so the engine reads it from its input and keeps
+  // no copy.
   assign op_valid = opnd_valid_i;
   assign op_advance = op_valid && w_free;
   assign opnd_ready_o = w_free;
@@ -417,8 +415,8 @@ module mvu_perm_mask
   assign op_b = opnd_i.b;
   assign op_mask = opnd_i.mask;
 
-  // The scalar of vmv.s.x and vfmv.s.f is read when its beat leaves the
-  // operand register, so the next one may be dispatched only after that
+  // The next vmv.s.x or vfmv.s.f may be dispatched only after this scalar is
+  // read, which happens when its beat leaves the operand register
   assign scalar_taken = op_advance && op_op inside {PERM_MV_S_X, PERM_FMV_S_F};
   assign beat_first = (op_step == '0);
 
@@ -461,10 +459,8 @@ module mvu_perm_mask
     end
   end
 
-  // Write stage. The full write carries the whole enabled bytes, then one
-  // mask run follows for each 32-bit window that holds a split byte. Every
-  // group gets at least one write, the last one marked, so the scoreboard
-  // sees it written.
+  // Write stage. Every group gets at least one write marked last, so the
+  // scoreboard sees it written.
 
   logic                       w_valid_q;
   logic                       w_write_q;
@@ -504,8 +500,7 @@ module mvu_perm_mask
     end
   end
 
-  // The mask logic keeps its data and is enabled below the edge, vmsbf and
-  // vmsif are set below it and vmsof at it, under the enables in the payload
+  // Data and enables from the edge
   logic w_logic;
   logic w_set_at;
 
@@ -526,9 +521,8 @@ module mvu_perm_mask
     w_more = w_full_q ? (w_windows_q != '0) : ((w_windows_q & (w_windows_q - 1'b1)) != '0);
   end
 
-  // A mask run takes one window of the payload and rebuilds the edge bits of
-  // that window alone, which is far smaller than selecting from the decoded
-  // group
+  // A mask run rebuilds the edge bits of its own window only, which is far
+  // smaller than selecting from the decoded group
   logic [WindowW-1:0] run_payload;
   logic [WindowW-1:0] run_below;
   logic [WindowW-1:0] run_at;
@@ -573,7 +567,7 @@ module mvu_perm_mask
   assign wr_o = w_req;
   assign w_fire = wr_valid_o && wr_ready_i;
   // A step that writes nothing also waits for wr_ready, so a completion is
-  // only decided in a cycle where the unit's write register can move
+  // decided only in a cycle where the write register can move
   assign w_drain = w_valid_q && wr_ready_i && (!w_write_q || !w_more);
   assign w_free = !w_valid_q || w_drain;
   assign write_completes = w_drain && w_final_q;
@@ -618,8 +612,8 @@ module mvu_perm_mask
     end
   end
 
-  // Completion. vcpop, vfirst, vmv.x.s and vfmv.f.s leave their scalar in the
-  // payload, every other instruction completes with a zero scalar.
+  // Completion. vcpop, vfirst, vmv.x.s and vfmv.f.s take their scalar from the
+  // payload.
 
   logic w_scalar;
 
@@ -640,7 +634,7 @@ module mvu_perm_mask
         cpl_slot_q   <= w_slot_q;
         cpl_scalar_q <= w_scalar ? w_payload_q[XLEN-1:0] : '0;
       end else if (empty_retire) begin
-        // vl 0: no set bit to count and none to find
+        // vl 0 results
         cpl_slot_q   <= order_slot;
         cpl_scalar_q <= (head.op == PERM_FIRST) ? '1 : '0;
       end
@@ -650,7 +644,7 @@ module mvu_perm_mask
   assign cpl_valid_o = cpl_valid_q;
   assign cpl_o = '{slot: cpl_slot_q, scalar: cpl_scalar_q, default: '0};
 
-  // Slot occupancy, which is also the idle state
+  // Slot occupancy and idle
   always_comb begin
     busy_d = busy_q;
     if (cpl_valid_q) begin
@@ -671,7 +665,7 @@ module mvu_perm_mask
 
   assign idle_o = (busy_q == '0);
 
-  // Decode fields this engine does not use, and entry fields a stage does not read
+  // Unused decode and entry fields
   logic unused_fields;
   assign unused_fields = ^{head, beat, disp_uop.unit, disp_uop.lmul, disp_uop.eew_d,
                            disp_uop.eew_a, disp_uop.eew_b, disp_uop.mask_dst, disp_uop.vstart,

@@ -1,7 +1,7 @@
-// One step of the mask engine, from the operands of a request to what the
-// write stage needs. Mask results leave as a payload plus an edge index, from
-// which the write stage rebuilds the enables of the mask logic or the data of
-// vmsbf, vmsif and vmsof, so only one 256-bit vector is registered.
+// One step of the mask engine, from a request's operands to what the write
+// stage needs. Mask results leave as a payload plus an edge index, from which
+// the write stage rebuilds the enables of the mask logic or the data of vmsbf,
+// vmsif and vmsof. Only one 256-bit vector is registered this way.
 `include "mvu_assert.svh"
 
 module mvu_perm_mask_step
@@ -20,7 +20,7 @@ module mvu_perm_mask_step
     input  logic     [    GROUP_W-1:0] b_i,
     input  logic     [MASK_STEP_W-1:0] mask_i,
     input  logic     [       XLEN-1:0] scalar_i,
-    // Running state, cleared on the first step by the caller
+    // Running state, cleared by the caller on the first step
     input  logic     [     CountW-1:0] count_i,
     input  logic                       found_i,
     input  logic     [ ELEM_IDX_W-1:0] first_i,
@@ -111,9 +111,9 @@ module mvu_perm_mask_step
     end
   end
 
-  // Every bit of the mask logic is a lookup of {vs2, vs1} (b, a) in a
-  // four-entry table. The other mask-group ops look up the active bits (v0 in
-  // b, or all ones), and their source is vs2 (a) where active in the body.
+  // Mask logic looks up {vs2, vs1} (b, a) in a four-entry table per bit. The
+  // other mask-group ops look up the active bits (v0 in b, or all ones) with
+  // vs2 (a) as the source.
 
   logic [3:0] table_bits;
   logic [GROUP_W-1:0] looked_up;
@@ -149,8 +149,7 @@ module mvu_perm_mask_step
   assign source_first = first_one256(source);
   assign source_any   = (source != '0);
 
-  // Destination group steps of viota and vid. vid counts every element from
-  // the step's first index, so it is viota of all ones.
+  // viota and vid steps. vid is viota of all ones.
 
   logic [ ELEM_IDX_W-1:0] elem_base;
   logic [MASK_STEP_W-1:0] elem_active;
@@ -167,8 +166,8 @@ module mvu_perm_mask_step
     end
   end
 
-  // A step's elements start on a multiple of 4 bits of the vs2 group. The
-  // shift is done from its top bit down, keeping only the bits still needed.
+  // A step's elements start on a multiple of 4 bits of the vs2 group. We shift
+  // from the top bit down and keep only the bits still needed.
   always_comb begin
     logic [155:0] by128;
     logic [91:0] by64;
@@ -185,9 +184,7 @@ module mvu_perm_mask_step
     elem_bits = (op_i == PERM_ID) ? '1 : by4 & elem_active;
   end
 
-  // Set bits below each element: nibble counts, their running sums in a
-  // shallow tree, each added to the running count, then the bits below the
-  // element inside its nibble
+  // Set bits below each element, from nibble counts in a shallow tree
   always_comb begin
     logic [2:0] nibble_count[NumNibbles];
     logic [5:0] nibble_before[NumNibbles+1];
@@ -285,9 +282,9 @@ module mvu_perm_mask_step
     be_o = '0;
     windows_o = '0;
 
-    // Unmasked mask results are enabled below the body edge. A masked one goes
-    // out as a mask run for every window with an enabled bit, which costs
-    // less than finding the windows whose bytes are split.
+    // A masked mask result goes out as a mask run for every window with an
+    // enabled bit, which costs less than finding the windows whose bytes are
+    // split.
     if (is_logic || is_set) begin
       for (int byte_index = 0; byte_index < GROUP_BYTES; byte_index++) begin
         be_o[byte_index] = 6'(byte_index) < body_bytes;

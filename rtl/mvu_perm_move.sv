@@ -1,6 +1,6 @@
-// Data-move engine of the permutation unit: slides, gathers and compress.
+// Data-move engine of the permutation unit for slides, gathers and compress.
 // The stepper walks each instruction with one operand request per step and
-// each operand goes to the datapath of its kind. Slides and vcompress share
+// sends each operand to the datapath of its kind. Slides and vcompress share
 // a two-stage path (pack network, then a rotating byte funnel), gathers read a
 // per-lane copy of the source group, and every result leaves through one
 // write stage in step order.
@@ -38,7 +38,7 @@ module mvu_perm_move
   output logic cpl_valid_o,
   output cpl_t cpl_o,
 
-  // No instruction held and no request, operand or write outstanding
+  // Nothing held or outstanding
   output logic idle_o
 );
 
@@ -70,8 +70,8 @@ module mvu_perm_move
 
   // Operand routing. The funnel path takes an operand only while no gather
   // read is in flight, and a gather index group only while the funnel path is
-  // empty, so writes and completions leave in step order. Buffer fills write
-  // no register and are always taken.
+  // empty, which keeps writes and completions in step order. Buffer fills
+  // write no register and are always taken.
 
   move_entry_t                    opnd_entry;
   move_kind_e                     opnd_kind;
@@ -205,10 +205,10 @@ module mvu_perm_move
   logic                 cpl_valid_q;
   logic    [SLOT_W-1:0] cpl_slot_q;
 
-  // A destination group with no active element is still written, with every
-  // enable off, so that the scoreboard sees it written before completion.
-  // A step that writes nothing waits for wr_ready too, so a completion is
-  // only decided in a cycle where the unit's write register can move.
+  // A group with no active element is still written with every enable off,
+  // so the scoreboard sees it written before completion. A step that writes
+  // nothing waits for wr_ready too, to decide a completion only in a cycle
+  // where the write register can move.
   assign w_drain = w_valid_q && wr_ready_i;
   assign w_free  = !w_valid_q || w_drain;
   assign w_load  = funnel_load || gather_load;
@@ -251,7 +251,7 @@ module mvu_perm_move
   assign cpl_o = '{slot: cpl_slot_q, default: '0};
   assign idle_o = ring_empty && !cpl_valid_q;
 
-  // Operand fields this engine does not use
+  // Unused operand fields
   logic unused_fields;
   assign unused_fields = ^{opnd_i.slot, opnd_i.c, opnd_i.ctx[CTX_W-1:CTX_USED]};
 

@@ -1,8 +1,8 @@
 // Second stage of the funnel path, shared by the slides and vcompress. Each
 // group from the pack stage is rotated by a byte amount and merged with the
 // held bytes below a threshold. A slide rotates every source group by its
-// offset and holds it for the next destination group. vcompress rotates each
-// packed group up to the fill level of its accumulator, writes the
+// offset and holds it for the next destination group, while vcompress rotates
+// each packed group up to its accumulator's fill level, writes the
 // accumulator when it fills and holds the overflow.
 `include "mvu_assert.svh"
 
@@ -59,8 +59,8 @@ module mvu_perm_move_funnel
   assign entry_ptr = flush_q ? fill_ptr_q : entry_ptr_i;
   assign entry = ring_i[entry_ptr];
 
-  // Shared rotator and merge. A fresh slide merges nothing, because the
-  // bytes it would take from the held group are never enabled.
+  // Shared rotator and merge. A fresh slide merges nothing because the bytes
+  // it would take from the held group are never enabled.
   always_comb begin
     logic [MOVE_BYTE_W-1:0] amount;
     logic [  MOVE_BYTE_W:0] threshold;
@@ -185,7 +185,7 @@ module mvu_perm_move_funnel
 
   assign flush_o = flush_q;
 
-  // Entry fields of the other datapaths
+  // Unused entry fields
   logic unused_fields;
   assign unused_fields = ^{entry};
 

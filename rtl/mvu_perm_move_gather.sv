@@ -1,10 +1,9 @@
 // vrgather and vrgatherei16. The source register group is first copied into
-// a buffer that has one copy per lane, so every lane can read an element of
-// its own each cycle. The index group then stays on the operand channel while
-// each lane walks its own elements in order, and it is taken with the last
-// buffer read. Each lane rotates the element it reads straight into its byte
-// position in the result word, which is written with the enables of the
-// active body elements.
+// a buffer with one copy per lane, so every lane can read an element of its
+// own each cycle. The index group then stays on the operand channel while
+// each lane walks its own elements, and it is taken with the last buffer
+// read. Each lane rotates the element it reads straight into its byte
+// position in the result word.
 `include "mvu_assert.svh"
 
 module mvu_perm_move_gather
@@ -35,7 +34,7 @@ module mvu_perm_move_gather
   localparam int unsigned LaneByteW = $clog2(LANE_BYTES);
   localparam int unsigned CycleW = $clog2(LANE_BYTES);
 
-  // Buffer, one copy of the source register group per lane
+  // Source buffer, one copy per lane
 
   logic [ NUM_LANES-1:0] lane_read;
   logic [MOVE_ROW_W-1:0] lane_row  [NUM_LANES];
@@ -57,7 +56,7 @@ module mvu_perm_move_gather
     );
   end
 
-  // Index walk over the operand on the channel, one element per lane per cycle
+  // Index walk
 
   logic [CycleW-1:0] index_cycle_q;
   logic [CycleW-1:0] index_cycles;
@@ -78,8 +77,8 @@ module mvu_perm_move_gather
     end
   end
 
-  // Index of each lane in this cycle. Indices at or past VLMAX read as zero,
-  // and since VLMAX is at most 512 only the low ten bits need a compare.
+  // Lane indices. Indices at or past VLMAX read as zero, and only the low ten
+  // bits need a compare because VLMAX is at most 512.
   logic [  NUM_LANES-1:0] read_in_range;
   logic [MOVE_BYTE_W-1:0] read_offset   [NUM_LANES];
 
@@ -123,8 +122,7 @@ module mvu_perm_move_gather
     end
   end
 
-  // Element stage: the buffer word arrives and each lane moves its element
-  // into place
+  // Element stage
 
   move_entry_t                   read_entry;
   logic                          read_valid_q;
@@ -173,8 +171,7 @@ module mvu_perm_move_gather
     end
   end
 
-  // Pick the lane word, then rotate the element from its byte offset to its
-  // byte position in the result
+  // Lane word pick and element rotate
   always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       logic [LANE_W-1:0] word;
@@ -216,7 +213,7 @@ module mvu_perm_move_gather
     wr_o.last = 1'b1;
   end
 
-  // Entry and operand fields of the other datapaths
+  // Unused entry and operand fields
   logic unused_fields;
   assign unused_fields = ^{opnd_entry_i, read_entry, opnd_i};
 

@@ -1,10 +1,10 @@
-// First stage of the funnel path. vcompress keeps the elements of one source
-// group that its vs1 mask selects and closes them up towards byte 0: a kept
+// First stage of the funnel path. vcompress keeps the elements of a source
+// group that its vs1 mask selects and closes them up towards byte 0. A kept
 // byte moves down by the number of dropped bytes below it, one bit of that
 // distance per level from the lowest, so two kept bytes never meet. Slides
-// pass through the same network with every source byte kept except those past
-// VLMAX of a fractional group, which leave as zero. The last level sits after
-// the register to keep the operand-to-register path inside one cycle.
+// pass through the same network with every byte kept except those past VLMAX
+// of a fractional group, and the last level sits after the register to keep
+// the operand-to-register path in one cycle.
 `include "mvu_assert.svh"
 
 module mvu_perm_move_pack
@@ -55,8 +55,8 @@ module mvu_perm_move_pack
   logic [MASK_STEP_W-1:0] active;
   logic [GROUP_BYTES-1:0] last_move;
 
-  // Body bounds of each ring entry. These depend on entry registers only, so
-  // a step needs just a compare against the group that holds each bound.
+  // Body bounds per ring entry. They depend on entry registers only, so a
+  // step needs just a compare against the group holding each bound.
   logic [       VL_W-1:0] upper_group [MOVE_ENTRIES];
   logic [       VL_W-1:0] lower_group [MOVE_ENTRIES];
   logic [MASK_STEP_W-1:0] group_elems [MOVE_ENTRIES];
@@ -112,9 +112,9 @@ module mvu_perm_move_pack
     body   = upto & from;
     active = entry_i.vm ? body : body & opnd_i.mask;
 
-    // Mask bits of this step, one window per SEW so that the step selects
-    // through a plain multiplexer rather than a shifter. The e8 window wraps
-    // after eight steps, because a mask group covers eight e8 groups.
+    // Mask windows, one per SEW so the step selects through a multiplexer
+    // rather than a shifter. The e8 window wraps after eight steps because a
+    // mask group covers eight e8 groups.
     window[0] = opnd_i.a[MASK_STEP_W*step[2:0]+:MASK_STEP_W];
     window[1] = MASK_STEP_W'(opnd_i.a[(MASK_STEP_W/2)*step+:MASK_STEP_W/2]);
     window[2] = MASK_STEP_W'(opnd_i.a[(MASK_STEP_W/4)*step+:MASK_STEP_W/4]);
@@ -146,9 +146,9 @@ module mvu_perm_move_pack
     end
     count = (MOVE_BYTE_W + 1)'(GROUP_BYTES) - sum[GROUP_BYTES-1];
 
-    // Two kept bytes never land on the same place, so each level is an OR of
-    // the byte that stays and the byte that moves in, and a byte that leaves
-    // or was dropped reads as zero
+    // Each level ORs the byte that stays with the byte that moves in, which is
+    // safe because two kept bytes never meet. A byte that leaves or was
+    // dropped reads as zero.
     for (int level = 0; level < LastLevel; level++) begin
       for (int index = 0; index < GROUP_BYTES; index++) begin
         logic stay;
@@ -194,8 +194,7 @@ module mvu_perm_move_pack
     end
   end
 
-  // Last level. Bytes that were dropped or have left are zero by now, so
-  // each place is the OR of the byte that stays and the byte that arrives.
+  // Last level, after the register
   always_comb begin
     for (int index = 0; index < GROUP_BYTES; index++) begin
       data_o[8*index+:8] = last_move_q[index] ? 8'd0 : data_q[8*index+:8];
@@ -215,7 +214,7 @@ module mvu_perm_move_pack
   assign fresh_o = fresh_q;
   assign final_o = final_q;
 
-  // Entry and operand fields of the other datapaths
+  // Unused entry and operand fields
   logic unused_fields;
   assign unused_fields = ^{entry_i, opnd_i};
 

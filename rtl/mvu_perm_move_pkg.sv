@@ -1,4 +1,4 @@
-// Types and helpers of the move engine
+// Move engine types and helpers
 package mvu_perm_move_pkg;
   import mvu_pkg::*;
 
@@ -10,7 +10,7 @@ package mvu_perm_move_pkg;
   localparam int unsigned MOVE_ROWS = 16;
   localparam int unsigned MOVE_ROW_W = $clog2(MOVE_ROWS);
 
-  // Step tag carried in ctx
+  // Step tag bits in ctx
   localparam int unsigned CTX_ENTRY = 0;
   localparam int unsigned CTX_PRE = 1;
   localparam int unsigned CTX_FINAL = 2;
@@ -79,9 +79,9 @@ package mvu_perm_move_pkg;
     return LANE_W'({LANE_W{1'b1}} >> (LANE_W - sew_bits(sew)));
   endfunction
 
-  // Elements of destination group dst that lie in [lower, vl). We take one
-  // difference per bound and compare it with each constant element number,
-  // which is far smaller than an adder and comparator per element.
+  // Elements of group dst in [lower, vl). We take one difference per bound
+  // and compare it with constant element numbers, which is far smaller than
+  // a comparator per element.
   function automatic logic [MASK_STEP_W-1:0] body_elems(
       input vsew_e sew, input logic [MOVE_STEP_W-1:0] dst, input logic [VL_W-1:0] vl,
       input logic [VL_W-1:0] lower);

@@ -1,8 +1,8 @@
-// Front of the move engine: decodes each instruction into a ring entry and
-// walks it with one operand request per step. Slide-downs and gathers start
-// with priming or buffer-fill steps, then every instruction takes one step per
-// destination group. The ring keeps an entry until its last write leaves, so
-// the datapaths look up their fields by the entry number carried in ctx.
+// Front of the move engine, which decodes each instruction into a ring entry
+// and walks it with one operand request per step. Slide-downs and gathers
+// start with priming or buffer-fill steps, then every instruction takes one
+// step per destination group. The ring keeps an entry until its last write
+// leaves, so the datapaths look up their fields by the entry number in ctx.
 `include "mvu_assert.svh"
 
 module mvu_perm_move_step
@@ -92,8 +92,7 @@ module mvu_perm_move_step
 
     unique case (op)
       PERM_SLIDEUP, PERM_SLIDE1UP, PERM_FSLIDE1UP: begin
-        // The funnel rotates each source group left by the byte shift and
-        // takes the bytes below it from the previous group
+        // Rotate left by the byte shift, low bytes from the previous group
         disp_entry.kind = MOVE_UP;
         disp_entry.lower = disp_entry.insert ? '0 : offset;
         disp_entry.rotate = MOVE_BYTE_W'(-offset_bytes[MOVE_BYTE_W-1:0]);
@@ -224,7 +223,7 @@ module mvu_perm_move_step
     rq_d.ctx[CTX_STEP+:MOVE_STEP_W] = pre ? fill_row : dst;
 
     if (pre) begin
-      // Slide-down priming read, or one group of the gather buffer fill
+      // Slide-down priming or gather buffer fill
       rq_d.ctx[CTX_SOURCE] = 1'b1;
       if (head.kind == MOVE_DOWN) begin
         rq_d.b = source(vs2_base + GROUP_IDX_W'(head.src_skip), head.sew, 1'b1);
@@ -253,7 +252,7 @@ module mvu_perm_move_step
           end
         end
         MOVE_GATHER: begin
-          // Index groups: at SEW 8 vrgatherei16 needs two per destination group
+          // At SEW 8 vrgatherei16 needs two index groups per destination group
           if (!head.index_scalar) begin
             if (!head.index16) begin
               rq_d.a = source(vs1_base + GROUP_IDX_W'(dst), head.sew, 1'b0);
@@ -275,8 +274,8 @@ module mvu_perm_move_step
           end
         end
         default: begin
-          // vs1 holds the selection mask, one group per 256 elements. It is
-          // read with every step, which is cheaper than keeping a copy.
+          // Read the vs1 mask group with every step, which is cheaper than
+          // keeping a copy
           rq_d.ctx[CTX_SOURCE] = 1'b1;
           rq_d.b = source(vs2_base + GROUP_IDX_W'(dst), head.sew, 1'b0);
           rq_d.a = source(vs1_base + GROUP_IDX_W'(elem_base >> 8), SEW_8, 1'b0);
@@ -319,7 +318,7 @@ module mvu_perm_move_step
   assign rq_valid_o = rq_valid_q;
   assign rq_o = rq_q;
 
-  // Decode fields this engine does not use
+  // Unused decode fields
   logic unused_fields;
   assign unused_fields = ^{disp_uop.unit, disp_uop.eew_d, disp_uop.eew_a, disp_uop.eew_b,
                            disp_uop.mask_dst, disp_uop.vstart, disp_uop.vta, disp_uop.vma,

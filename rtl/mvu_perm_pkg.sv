@@ -1,8 +1,8 @@
-// Types shared by the engines of the permutation unit
+// Permutation unit types
 package mvu_perm_pkg;
   import mvu_pkg::*;
 
-  // Engines of mvu_perm
+  // Engines
   typedef enum logic [1:0] {
     ENG_RED  = 2'd0,
     ENG_MOVE = 2'd1,
@@ -10,7 +10,7 @@ package mvu_perm_pkg;
   } perm_engine_e;
   localparam int unsigned NUM_ENGINES = 3;
 
-  // Reductions, slides, gathers and compress, then mask operations and moves
+  // Engine by opcode range, which relies on the order of the perm opcodes
   function automatic perm_engine_e engine_of(logic [OP_W-1:0] op);
     if (op <= OP_W'(PERM_FWREDUSUM)) return ENG_RED;
     if (op <= OP_W'(PERM_COMPRESS)) return ENG_MOVE;

@@ -1,11 +1,10 @@
-// Reduction engine of the permutation unit. It holds one instruction at a
-// time. A stepper requests the vs2 groups in order (vs1 with the first, vd
-// with the last) and every beat is reduced as it arrives. Integer beats fold
-// into a 256-bit accumulator at one group per cycle, which is then halved
-// down to one element and combined with vs1[0]. FP beats are walked one
-// active element per cycle into per-slot accumulators through one pipelined
-// adder, with independent accumulators interleaved in its pipeline, and the
-// accumulators are then combined by the fixed unordered tree.
+// Reduction engine of the permutation unit, holding one instruction at a
+// time. A stepper requests the vs2 groups in order and every beat is reduced
+// as it arrives. Integer beats fold into a 256-bit accumulator at one group
+// per cycle, which is then halved down to one element and combined with
+// vs1[0]. FP beats are walked one active element per cycle through one
+// pipelined adder into interleaved per-slot accumulators, which the fixed
+// unordered tree then combines.
 `include "mvu_assert.svh"
 
 module mvu_perm_red
@@ -40,7 +39,7 @@ module mvu_perm_red
     output logic cpl_valid_o,
     output cpl_t cpl_o,
 
-    // No instruction held and no request, operand or write outstanding
+    // Nothing held or outstanding
     output logic idle_o
 );
 
@@ -193,8 +192,7 @@ module mvu_perm_red
       .rq_o        (rq_o)
   );
 
-  // Beat capture. Integer beats get the identity in every inactive element,
-  // FP beats keep their data and a list of the active elements still to go.
+  // Beat capture
 
   logic                   opnd_fire;
   logic                   beat_first;
@@ -253,8 +251,7 @@ module mvu_perm_red
     if (opnd_fire && beat_first) scalar_q <= opnd_i.a[LANE_W-1:0] & width_mask(insn_q.width);
   end
 
-  // FP element walk: the lowest active element still to go, widened if need
-  // be, moves to the element register each cycle
+  // FP element walk, lowest active element first
 
   logic [  AccW-1:0] pick_index;
   logic              pick_any;
@@ -323,7 +320,7 @@ module mvu_perm_red
     end
   end
 
-  // FP stream end: the final beat has been walked and the adder is empty
+  // FP stream end
 
   logic stream_end_q;
   logic stream_drained;
@@ -340,7 +337,7 @@ module mvu_perm_red
 
   assign stream_drained = stream_end_q && !e_valid_q && !x_valid_q && (busy_now == '0);
 
-  // Tree walk: level l adds accumulator u = node << (l + 1) and u + 2^l into u
+  // Tree walk. Level l adds accumulator u + 2^l into u = node << (l + 1).
 
   logic [LevelW-1:0] level_q;
   logic [  AccW-1:0] node_q;
@@ -478,9 +475,9 @@ module mvu_perm_red
       .tag_o   (fadd_tag)
   );
 
-  // Integer path. A fold adds the upper half of the accumulator to the lower
-  // half and puts the upper half of the sum at bit 128, so every level pairs
-  // the same positions and no shifter is needed.
+  // Integer path. A fold adds the accumulator's upper half to its lower half
+  // and puts the upper half of the sum at bit 128, so every level pairs the
+  // same positions without a shifter.
 
   logic [GROUP_W-1:0] alu_b;
   logic [GROUP_W-1:0] alu_result;
@@ -527,9 +524,7 @@ module mvu_perm_red
     end
   end
 
-  // FP element moves: a walked element into an empty accumulator, a lone
-  // tree input, vs1[0] as the root when no element was active (the
-  // unordered sums canonicalize it), and vs1[0] as the start of an ordered sum
+  // FP element moves
 
   logic              move_valid;
   logic [  AccW-1:0] move_index;
@@ -602,7 +597,7 @@ module mvu_perm_red
     end
   end
 
-  // Flags: adder results, widened signaling NaNs and a lone signaling vs1[0]
+  // Flags, including a lone signaling vs1[0]
   logic [4:0] fflags_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -683,7 +678,7 @@ module mvu_perm_red
   assign cpl_o = '{slot: cpl_slot_q, fflags: cpl_fflags_q, default: '0};
   assign idle_o = (state_q == ST_IDLE) && !cpl_valid_q;
 
-  // Decode fields this engine does not use
+  // Unused decode fields
   logic unused_fields;
   assign unused_fields = ^{disp_i.uop.unit, disp_i.uop.lmul, disp_i.uop.eew_d, disp_i.uop.eew_a,
                            disp_i.uop.eew_b, disp_i.uop.mask_dst, disp_i.uop.vstart,

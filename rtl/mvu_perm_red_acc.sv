@@ -1,8 +1,8 @@
-// Accumulators of the reduction engine: one 256-bit register that the integer
-// path writes whole and the FP path writes one element at a time through two
-// ports (adder results and moves), read at two element indices. An adder
-// result is seen by the readers in the cycle it arrives, which saves a cycle
-// on every dependent add of an ordered sum.
+// Accumulators of the reduction engine. One 256-bit register is written whole
+// by the integer path and one element at a time by the FP path through two
+// ports, and it is read at two element indices. An adder result is forwarded
+// to the readers in the cycle it arrives, which saves a cycle on every
+// dependent add of an ordered sum.
 `include "mvu_assert.svh"
 
 module mvu_perm_red_acc
@@ -45,7 +45,7 @@ module mvu_perm_red_acc
   logic [GROUP_W-1:0] acc_q;
   logic [GROUP_W-1:0] acc_d;
 
-  // Slices an element write covers, and its value copied to every position
+  // Element write slices and value
   function automatic logic [NumSlices-1:0] slices_of(input logic [IndexW-1:0] index,
                                                      input vsew_e width);
     logic [NumSlices-1:0] hit;
@@ -102,7 +102,7 @@ module mvu_perm_red_acc
 
   assign acc_o = acc_q;
 
-  // Reads, with the arriving adder result forwarded
+  // Reads with adder forwarding
 
   logic [LANE_W-1:0] low_stored;
   logic [LANE_W-1:0] high_stored;

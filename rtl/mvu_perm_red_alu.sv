@@ -1,4 +1,4 @@
-// Integer reduction step across a group: add, logic, min and max per element
+// Integer reduction step across a group
 `include "mvu_assert.svh"
 
 module mvu_perm_red_alu
@@ -33,10 +33,10 @@ module mvu_perm_red_alu
     assign a = a_i[LANE_W*lane+:LANE_W];
     assign b = b_i[LANE_W*lane+:LANE_W];
 
-    // One add for every width, which also subtracts for the compares. A spacer
-    // bit above each byte carries into the next byte inside an element. At an
-    // element boundary it stops the carry of an add, or injects the +1 of a
-    // subtract, and its sum bit is the carry out of the element below.
+    // One spaced add serves every width and the compares. The spacer bit above
+    // each byte carries into the next byte inside an element. At an element
+    // boundary it stops an add's carry or injects a subtract's +1, and its sum
+    // bit is the carry out of the element below.
     always_comb begin
       for (int byte_index = 0; byte_index < LANE_BYTES; byte_index++) begin
         logic carry_on;
@@ -52,7 +52,7 @@ module mvu_perm_red_alu
     logic unused_carry_in;
     assign {sum_spaced, unused_carry_in} = {a_spaced, compare} + {b_spaced, compare};
 
-    // a below b, unsigned from the carry of a - b, signed when the signs agree
+    // a below b, from the carry of a - b unless the signs differ
     always_comb begin
       for (int byte_index = 0; byte_index < LANE_BYTES; byte_index++) begin
         int   top;
@@ -64,7 +64,7 @@ module mvu_perm_red_alu
       end
     end
 
-    // Every bit but the sum is a lookup of {a, b} in a four-entry table
+    // Other results by four-entry table lookup
     always_comb begin
       for (int byte_index = 0; byte_index < LANE_BYTES; byte_index++) begin
         logic [3:0] table_bits;

@@ -1,5 +1,4 @@
-// Active elements of a reduction beat. Integer beats get the identity of the
-// operation in every inactive element, FP beats keep their data.
+// Reduction beat with inactive integer elements set to the identity
 `include "mvu_assert.svh"
 
 module mvu_perm_red_beat

@@ -1,4 +1,4 @@
-// Element of a group at index, at a width of 16, 32 or 64 bits, zero-extended
+// Zero-extended element of a group at 16, 32 or 64 bits
 `include "mvu_assert.svh"
 
 module mvu_perm_red_elem
@@ -16,8 +16,8 @@ module mvu_perm_red_elem
   localparam int unsigned NumSlices = GROUP_W / SliceW;
   localparam int unsigned SliceIdxW = $clog2(NumSlices);
 
-  // The element covers slices first, first + 1 and so on; slice k of it can
-  // only come from a slice whose low bits are k, so each part is a small mux.
+  // Slice k of the element only comes from a slice whose low bits are k,
+  // which keeps each part a small mux.
   logic [SliceIdxW-1:0] first;
   logic [   SliceW-1:0] part  [4];
 

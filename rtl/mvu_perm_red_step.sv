@@ -1,5 +1,4 @@
-// Request stepper of the reduction engine: vs2 in group order, vs1 with the
-// first request and vd with the last, the v0 bits of each step's elements
+// Operand request stepper of the reduction engine
 `include "mvu_assert.svh"
 
 module mvu_perm_red_step
@@ -10,11 +9,11 @@ module mvu_perm_red_step
     input logic clk_i,
     input logic rst_ni,
 
-    // Start of an instruction, and whether it has any step
+    // Instruction start
     input logic load_i,
     input logic any_i,
 
-    // The held instruction
+    // Held instruction
     input logic  [SLOT_W-1:0] slot_i,
     input vsew_e              sew_i,
     input vsew_e              width_i,
@@ -71,7 +70,7 @@ module mvu_perm_red_step
     rq_d.a.last = 1'b1;
     rq_d.a.eew = width_i;
 
-    // A widening source group is read once and spread over two steps
+    // A widening source is read once for two steps
     rq_d.b.valid = 1'b1;
     rq_d.b.read = !part;
     rq_d.b.group = {vs2_i, 1'b0} + GROUP_IDX_W'(step_q >> widen_i);
