@@ -378,9 +378,9 @@ package mvu_pkg;
     vsew_e      eew;
   } mem_info_t;
 
-  // Decoded micro-op. vl is the effective element count (whole-register and
-  // mask accesses resolved), sew the element width the unit works at and
-  // eew_d, eew_a, eew_b the widths of destination, first and second source.
+  // Decoded micro-op. vl is the element count with whole-register and mask
+  // accesses resolved, sew is the width the unit works at, and eew_a and
+  // eew_b are the widths of the first and second source.
   typedef struct packed {
     unit_e                  unit;
     logic [OP_W-1:0]        op;
@@ -531,15 +531,15 @@ package mvu_pkg;
     logic [NUM_SLOTS-1:0] slots;
   } flush_t;
 
-  // Address unit to data unit: one physical byte run of one instruction. Its
-  // bytes land on consecutive register file bytes from vrf_byte on (group
-  // vrf_byte / 32). A run of zero bytes only closes the instruction. The
-  // runs of an ordered indexed load are read one after another.
+  // Address unit to data unit, one physical byte run of one instruction. Its
+  // bytes land on consecutive register file bytes from vrf_byte on, and a run
+  // of zero bytes only closes the instruction. The runs of an ordered indexed
+  // load are read one after another.
   //
   // A unit-stride segment run (seg) covers whole field elements in memory
   // order instead. Its first element is field seg_field of the segment at byte
-  // seg_first of every field's register group, and its last element lies in
-  // the segment at byte seg_last. Field f starts at register vreg + (f <<
+  // seg_first of every field's register group, and its last lies in the
+  // segment at byte seg_last. Field f starts at register vreg + (f <<
   // seg_step), and vrf_byte is the register byte of the first element.
   localparam int unsigned TXN_BYTES_W = 10;
   localparam int unsigned VRF_BYTE_W = $clog2(NUM_GROUPS * GROUP_BYTES);
@@ -580,7 +580,7 @@ package mvu_pkg;
     logic [VL_W-1:0]      vl;
   } lsu_insn_t;
 
-  // Translation buffer entry: one page run of one instruction
+  // Translation buffer entry, one page run
   typedef enum logic [1:0] {
     TB_PAGE     = 2'd0,
     TB_MISALIGN = 2'd1,
@@ -610,7 +610,7 @@ package mvu_pkg;
     tb_outcome_e       outcome;
   } tb_entry_t;
 
-  // Data unit: instructions in flight per kind
+  // Data unit instructions in flight per kind
   localparam int unsigned LSU_INSNS = 4;
   localparam int unsigned LSU_INSN_W = $clog2(LSU_INSNS);
 
