@@ -1,10 +1,9 @@
 // Integer multiply and divide unit. Instructions wait in a slot-indexed table
 // and an order queue, and a stepper walks each one group by group with one
 // operand request per step. Multiply steps run down a three-stage pipeline
-// that cannot stall, so a step pops its operands only while it holds a credit
-// for a place in the write-back buffer. A divide step holds the operand stage
-// until the divider has finished the whole group, which keeps every result in
-// step order.
+// that cannot stall, so a step pops its operands only while it holds a
+// write-back credit. A divide step holds the operand stage until the divider
+// has finished the whole group, which keeps every result in step order.
 `include "mvu_assert.svh"
 
 module mvu_imul
@@ -39,10 +38,10 @@ module mvu_imul
   output cpl_t cpl_o
 );
 
-  // A step holds a credit from its operands to its write. The operand ready
-  // is a register, so a credit that a write returns is spent a cycle later,
-  // and five credits keep one step per cycle when the register file takes
-  // every write. The write register and the queue behind it hold all five.
+  // A step holds a credit from its operands to its write. A returned credit is
+  // spent a cycle later because the operand ready is a register, so we need
+  // five credits for one step per cycle. The write register and the queue
+  // behind it hold all five.
   localparam int unsigned WbDepth = 4;
   localparam int unsigned Credits = WbDepth + 1;
   localparam int unsigned CreditW = $clog2(Credits + 1);
@@ -94,7 +93,7 @@ module mvu_imul
     logic    sat;
   } wb_entry_t;
 
-  // Scalar operand, extended for the widening forms and replicated over a lane
+  // Scalar over a lane, extended when widening
   function automatic logic [LANE_W-1:0] scalar_lane(
       input logic [XLEN-1:0] value, input vsew_e width, input logic widen, input logic sign);
     logic [LANE_W-1:0] extended;
@@ -118,8 +117,8 @@ module mvu_imul
     return 3'(ElemLogMax) - 3'(width);
   endfunction
 
-  // A narrow source is spread over 2^ratio steps; its group is read at the
-  // first of them and reused after that
+  // A narrow source spans 2^ratio steps, read at the first and reused after
+  // that
   function automatic opnd_sel_t source_select(
       input logic use_source, input logic [VREG_W-1:0] vreg, input vsew_e eew, input vsew_e width,
       input logic [StepW-1:0] step, input logic first, input logic final_step, input logic sext);
@@ -193,8 +192,8 @@ module mvu_imul
     disp_entry.div_signed = op inside {IMUL_DIV, IMUL_REM};
     disp_entry.div_remainder = op inside {IMUL_REMU, IMUL_REM};
 
-    // vmadd and vnmsub multiply vd and add vs2; the negated forms add the
-    // inverted addend and invert the sum, since -(p) + c = ~(p + ~c)
+    // vmadd and vnmsub multiply vd and add vs2. The negated forms invert the
+    // addend and the sum, since -(p) + c = ~(p + ~c).
     disp_entry.multiplicand_from_c = op inside {IMUL_MADD, IMUL_NMSUB};
     disp_entry.multiplicand_signed = (op != IMUL_MULHU);
     disp_entry.multiplier_signed = !(op inside {IMUL_MULHU, IMUL_MULHSU});
@@ -218,10 +217,8 @@ module mvu_imul
   logic                             order_pop;
   logic   [$clog2(NUM_SLOTS+1)-1:0] order_count;
 
-  // The order queue holds each slot at most once, and the sequencer gives a
-  // slot out again only after it has completed here, so the queue never
-  // fills. The unit is always ready, which keeps the sequencer's dispatch
-  // handshake out of our logic.
+  // Always ready. The order queue holds each slot at most once and a slot is
+  // given out again only after it completes here, so the queue never fills.
   assign disp_ready_o = 1'b1;
   assign disp_fire = disp_valid_i;
 
@@ -351,17 +348,17 @@ module mvu_imul
   logic                     div_done_next;
   logic   [    GROUP_W-1:0] div_result;
 
-  // The step's table entry is read at capture, so that the slot table's
-  // select is off the paths into the lanes and the divider
+  // Read the step's table entry at capture to keep the slot table's select
+  // off the paths into the lanes and the divider
   assign opnd_entry = table_q[opnd_i.slot];
   assign r0 = r0_entry_q;
   assign r0_leave = r0_valid_q && (!r0.divide || div_done);
   assign opnd_fire = opnd_valid_i && opnd_ready_q;
   assign opnd_ready_o = opnd_ready_q;
 
-  // Next cycle's ready, so that the port comes from a register. The operand
-  // stage can take a step when it will be empty, hold a multiply, which
-  // always moves on, or hold a divide that the divider finishes then.
+  // Next cycle's ready, to drive the port from a register. A step can be
+  // taken when the stage will be empty, holds a multiply, which always moves
+  // on, or holds a divide that finishes then.
   always_comb begin
     r0_valid_d = opnd_fire || (r0_valid_q && !r0_leave);
     r0_divide_d = opnd_fire ? opnd_entry.divide : r0.divide;
@@ -394,7 +391,7 @@ module mvu_imul
     end
   end
 
-  // Active elements of the step: the body window, then the mask
+  // Active elements of the step
   logic [MASK_STEP_W-1:0] r0_active;
 
   always_comb begin
@@ -549,9 +546,9 @@ module mvu_imul
       endcase
     end
 
-    // Every step writes a whole group and carries last, so a step with no
-    // active element goes out too, as a write with every enable off. The
-    // scoreboard marks a group written only on a write with last set.
+    // A step with no active element still goes out as a write with every
+    // enable off, because the scoreboard marks a group written only on a
+    // write with last set.
     wb_push = '0;
     wb_push.req.kind = WR_FULL;
     wb_push.req.last = 1'b1;
@@ -651,7 +648,7 @@ module mvu_imul
   assign cpl_valid_o = cpl_valid_q;
   assign cpl_o = '{slot: cpl_slot_q, vxsat: cpl_vxsat_q, default: '0};
 
-  // Slot occupancy, for the checks below
+  // Slot occupancy for checks
   always_comb begin
     busy_d = busy_q;
     if (cpl_valid_q) begin
@@ -670,7 +667,7 @@ module mvu_imul
     end
   end
 
-  // Decode fields this unit does not use, and entry fields a stage does not read
+  // Unused decode and entry fields
   logic unused_fields;
   assign unused_fields = ^{head, r0, opnd_entry, p1, p2, disp_uop.unit, disp_uop.lmul,
                            disp_uop.eew_d, disp_uop.eew_a, disp_uop.eew_b, disp_uop.mask_dst,

@@ -1,5 +1,5 @@
-// Integer divider for one group, one element per lane at a time. All four
-// lanes run in lockstep through the elements of their 64-bit word: operands
+// Integer divider for one group, one element per lane at a time. The four
+// lanes run in lockstep through the elements of their 64-bit word. Operands
 // are made positive, the quotient is developed two bits per cycle by two
 // restoring radix-2 steps in series, and the signs are put back at the end.
 // Operands must stay stable from start_i to done_o.
@@ -38,7 +38,7 @@ module mvu_imul_div
     DIV_DONE
   } div_state_e;
 
-  // Element e of a lane word at width w, extended to 64 bits
+  // Extended element of a lane word
   function automatic logic [LANE_W-1:0] element_of(
       input logic [LANE_W-1:0] word, input vsew_e width, input logic [ElemIdxW-1:0] elem,
       input logic sign);
@@ -176,8 +176,7 @@ module mvu_imul_div
       end
     end
 
-    // Two recurrence steps: subtract D from 2R plus the next dividend bit
-    // wherever the difference is not negative
+    // Two restoring steps per cycle
     logic [ShiftedW-1:0] first_shifted;
     logic [   DiffW-1:0] first_diff;
     logic                first_bit;

@@ -1,7 +1,7 @@
-// One 64-bit lane of the multiplier, three pipeline stages that never stall.
-// The first places the addend and reduces the Booth rows to two, the second
-// adds them per region, and the third picks the low or high half of each
-// product, or rounds and saturates the vsmul result.
+// One 64-bit lane of the multiplier, in three pipeline stages that never
+// stall. The first places the addend and reduces the Booth rows to two, the
+// second adds them per region, and the third picks the low or high half of
+// each product or rounds and saturates the vsmul result.
 `include "mvu_assert.svh"
 
 module mvu_imul_lane
@@ -58,7 +58,7 @@ module mvu_imul_lane
     endcase
   endfunction
 
-  // Addend at the low half of each region; the bits above it never reach a result
+  // Addend in the low half of each region. The bits above never reach a result.
   logic [LANE_W-1:0] addend;
   logic [ ProdW-1:0] placed_by_width[NumWidths];
   logic [ ProdW-1:0] placed;

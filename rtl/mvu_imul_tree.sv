@@ -1,8 +1,8 @@
 // Radix-4 Booth partial products and carry-save tree of one lane. Element j
 // of width w owns product bits 2wj to 2wj + 2w - 1. Booth row k multiplies
-// the multiplicand element that holds multiplier bit 2k, kept at its own bit
-// positions, so every row lands at bit 2k whatever the width, and one array
-// serves all four widths. Carries that would enter the next region are killed.
+// the multiplicand element that holds multiplier bit 2k at its own bit
+// positions, so every row lands at bit 2k and one array serves all four
+// widths. Carries that would enter the next region are killed.
 `include "mvu_assert.svh"
 
 module mvu_imul_tree
@@ -184,8 +184,7 @@ module mvu_imul_tree
     logic [SpanW-1:0] top;
     logic [SpanW-1:0] row;
 
-    // The inverted sign bit sits above the field of every row but the
-    // element's last
+    // Inverted sign bit above the field, except on the element's last row
     always_comb begin
       top = '0;
       for (int wi = 0; wi < NumWidths; wi++) begin
