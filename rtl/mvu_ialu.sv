@@ -1,9 +1,9 @@
 // Integer ALU. Dispatched instructions wait in a slot-indexed table and an
 // order queue, and a stepper walks each one group by group with one operand
-// request per step. Operands return in request order, are computed across the
-// four lanes in one stage and written in the next as full groups, narrow half
-// groups or runs of mask bits. Fixed-point steps take one more stage, for
-// rounding and saturation, and a later step waits behind them to keep order.
+// request per step. Operands are computed across the four lanes in one stage
+// and written in the next as full groups, narrow half groups or runs of mask
+// bits. Fixed-point steps take one more stage for rounding and saturation,
+// and a later step waits behind them to keep order.
 `include "mvu_assert.svh"
 
 module mvu_ialu
@@ -73,7 +73,7 @@ module mvu_ialu
     logic [LANE_W-1:0]   scalar;
   } entry_t;
 
-  // Scalar operand, extended for the widening forms and replicated over a lane
+  // Scalar over a lane, extended when widening
   function automatic logic [LANE_W-1:0] scalar_lane(
       input logic [XLEN-1:0] value, input vsew_e width, input logic widen, input logic sign);
     logic [LANE_W-1:0] extended;
@@ -97,9 +97,9 @@ module mvu_ialu
     return 3'(ElemLogMax) - 3'(width);
   endfunction
 
-  // Selector of one source for one step. A narrow source is spread over
-  // 2^ratio steps, and its group is read at the first of them and reused after
-  // that. The final use carries last even when it only reuses the held group.
+  // Source selector of one step. A narrow source spans 2^ratio steps, read at
+  // the first and reused after that, and its final use carries last even when
+  // it only reuses the held group.
   function automatic opnd_sel_t source_select(
       input logic use_source, input logic [VREG_W-1:0] vreg, input vsew_e eew, input vsew_e width,
       input logic [StepW-1:0] step, input logic first, input logic final_step, input logic sext);
@@ -149,8 +149,8 @@ module mvu_ialu
     disp_entry.sext = op inside {IALU_WADD, IALU_WSUB, IALU_SEXT};
     disp_entry.vxrm = disp_uop.vxrm;
 
-    // Source widths: only the narrow vs2 of the widening and extension forms
-    // comes from decode, every other source is at the datapath width or SEW
+    // Source widths. Only the narrow vs2 of the widening and extension forms
+    // comes from decode.
     disp_entry.eew_a = (widen || disp_entry.narrow) ? disp_uop.sew : disp_entry.width;
     disp_entry.eew_b = (widen || op inside {IALU_ZEXT, IALU_SEXT}) ? disp_uop.eew_b :
         disp_entry.width;
@@ -194,10 +194,8 @@ module mvu_ialu
   logic                             order_pop;
   logic   [$clog2(NUM_SLOTS+1)-1:0] order_count;
 
-  // The order queue holds each slot at most once, and the sequencer gives a
-  // slot out again only after it has completed here, so the queue never
-  // fills. The unit is always ready, which keeps the sequencer's dispatch
-  // handshake out of our logic.
+  // Always ready. The order queue holds each slot at most once and a slot is
+  // given out again only after it completes here, so the queue never fills.
   assign disp_ready_o = 1'b1;
   assign disp_fire = disp_valid_i;
 
@@ -336,9 +334,9 @@ module mvu_ialu
   assign e_to_w = e_valid_q && !e_fixed && !f_valid_q && w_free;
   assign e_free = !e_valid_q || e_to_f || e_to_w;
 
-  // The operand ready comes straight from the skid register, because the
-  // stall behind it reaches back from the register file's write ready. An
-  // operand that arrives while the execute stage is held waits in the skid.
+  // Drive the operand ready from the skid register because the stall behind
+  // it reaches back from the register file's write ready. An operand that
+  // arrives while the execute stage is held waits in the skid.
   assign opnd_ready_o = !skid_valid_q;
   assign in_valid = skid_valid_q || opnd_valid_i;
   assign in_opnd = skid_valid_q ? skid_q : opnd_i;
@@ -426,7 +424,7 @@ module mvu_ialu
     );
   end
 
-  // Active elements of the step: the body window, then the mask
+  // Active elements of the step
   logic [MASK_STEP_W-1:0] active;
 
   always_comb begin
@@ -509,8 +507,7 @@ module mvu_ialu
     step_sat = |(elem_sat & f_active_q);
   end
 
-  // Write request, from the rounding stage when it holds a step and from the
-  // execute stage otherwise
+  // Write request, rounding stage first
   entry_t                    out;
   logic    [      StepW-1:0] out_step;
   logic    [MASK_STEP_W-1:0] out_active;

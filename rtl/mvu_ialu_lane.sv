@@ -1,9 +1,8 @@
 // One 64-bit lane of the integer ALU at a run-time element width. The first
 // stage holds the adder, compares, shifters and logic ops, and its results
-// are final for every instruction but fixed point. For fixed point a second
-// stage, behind a register loaded with load_i, adds the rounding increment
-// chosen by vxrm and saturates or clips, so no carry chain follows another
-// within a cycle.
+// are final for everything but fixed point. For fixed point a second stage
+// behind a register loaded with load_i adds the vxrm rounding increment and
+// saturates or clips, so no carry chain follows another within a cycle.
 `include "mvu_assert.svh"
 
 module mvu_ialu_lane
@@ -254,8 +253,7 @@ module mvu_ialu_lane
     elem_average_round = element_pick_low(sum_low, width_i) & elem_valid;
   end
 
-  // Shifters, one bank per element width, with the round and sticky bits of
-  // what the right shift drops
+  // Shifters per element width, with round and sticky bits
   logic [    LANE_W-1:0] shift_left  [NumWidths];
   logic [    LANE_W-1:0] shift_right [NumWidths];
   logic [LANE_BYTES-1:0] shift_round [NumWidths];
