@@ -1,10 +1,10 @@
 // FP divide, square root, conversion, estimate, compare, classify, min/max
-// and sign-injection unit. A stepper walks each dispatched instruction group
-// by group with one operand request per step, like the integer ALU. Operand
-// groups then pass a capture stage, three element stages in four lanes of
-// slices and a write stage, one group per cycle. A divide or square root
-// group waits in the capture stage while the lane iterators work on it, which
-// holds the unit's later groups behind it in order.
+// and sign-injection unit. A stepper walks each instruction group by group
+// with one operand request per step, like the integer ALU. Operand groups
+// then pass a capture stage, three element stages in four lanes of slices
+// and a write stage at one group per cycle. A divide or square root group
+// waits in the capture stage while the lane iterators work on it, which
+// holds the later groups behind it in order.
 `include "mvu_assert.svh"
 
 module mvu_fdiv
@@ -40,7 +40,7 @@ module mvu_fdiv
   output cpl_t cpl_o
 );
 
-  // At most 16 groups per instruction, as in the integer ALU
+  // At most 16 groups per instruction
   localparam int unsigned StepW = 5;
   localparam int unsigned ElemLogMax = $clog2(MAX_GROUP_ELEMS);
   localparam int unsigned ElemCountW = ElemLogMax + 1;
@@ -70,8 +70,7 @@ module mvu_fdiv
     return 3'(ElemLogMax) - 3'(width);
   endfunction
 
-  // Selector of one source for one step; a narrow source is read once and
-  // spread over two steps
+  // Source selector of one step. A narrow source is read once for two steps.
   function automatic opnd_sel_t source_select(
       input logic use_source, input logic [VREG_W-1:0] vreg, input vsew_e eew, input vsew_e width,
       input logic [StepW-1:0] step, input logic first, input logic final_step, input logic sext);
@@ -141,8 +140,7 @@ module mvu_fdiv
     endcase
     cfg.mask_dst = (cfg.kind == KIND_CMP);
 
-    // Conversion sides: the narrow side is the FP source of a widening and
-    // the destination of a narrowing; integers are signed for the x forms
+    // Conversion sides
     unique case (op)
       FDIV_CVT_XU_F, FDIV_CVT_X_F, FDIV_CVT_RTZ_XU_F, FDIV_CVT_RTZ_X_F: begin
         cfg.dst = '{is_int: 1'b1, is_signed: signed_int, size: width};
@@ -212,10 +210,8 @@ module mvu_fdiv
   logic                             order_pop;
   logic   [$clog2(NUM_SLOTS+1)-1:0] order_count;
 
-  // The order queue holds each slot at most once, and the sequencer gives a
-  // slot out again only after it has completed here, so the queue never
-  // fills. The unit is always ready, which keeps the sequencer's dispatch
-  // handshake out of our logic.
+  // Always ready. The order queue holds each slot at most once and a slot is
+  // given out again only after it completes here, so the queue never fills.
   assign disp_ready_o = 1'b1;
   assign disp_fire = disp_valid_i;
 
@@ -328,8 +324,7 @@ module mvu_fdiv
   assign rq_valid_o = rq_valid_q;
   assign rq_o = rq_q;
 
-  // Stage control. Every stage holds one group; a stage takes a new group
-  // when it is empty or its group moves on in the same cycle.
+  // Stage control
 
   typedef struct packed {
     logic [SLOT_W-1:0]   slot;
@@ -387,10 +382,10 @@ module mvu_fdiv
   logic                     in_valid;
   opnd_t                    in_opnd;
 
-  // The operand ready comes straight from the skid register, because the
-  // stall behind it reaches back from the register file's write ready and
-  // the lane iterators. An operand that arrives while the capture stage is
-  // held waits in the skid.
+  // Drive the operand ready from the skid register because the stall behind
+  // it reaches back from the register file's write ready and the lane
+  // iterators. An operand that arrives while the capture stage is held waits
+  // in the skid.
   assign opnd_ready_o = !skid_valid_q;
   assign in_valid = skid_valid_q || opnd_valid_i;
   assign in_opnd = skid_valid_q ? skid_q : opnd_i;
@@ -425,8 +420,8 @@ module mvu_fdiv
     end
   end
 
-  // The scalar and the configuration are taken at capture, which keeps the
-  // slot table read off the paths into the lanes
+  // Take the scalar and the configuration at capture to keep the slot table
+  // read off the paths into the lanes
   assign capture = table_q[in_opnd.slot];
 
   always_ff @(posedge clk_i) begin
@@ -445,7 +440,7 @@ module mvu_fdiv
   assign exec0 = table_q[s0_slot_q];
   assign s0_is_div = (s0_cfg_q.kind == KIND_DIV);
 
-  // Active elements of the step: inside vl and, when masked, set in v0
+  // Active elements of the step
   always_comb begin
     logic [  ELEM_IDX_W:0] step_base;
     logic [ElemCountW-1:0] per_step;

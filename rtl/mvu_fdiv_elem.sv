@@ -1,8 +1,9 @@
 // One element slice of the FP divide unit, MAX_W bits wide. We unpack and
-// normalize the source in the first stage (or take a finished quotient from
-// the lane iterator), align it to the rounding position of the destination in
-// the second and round and pack it in the third. Compares, min/max, sign
-// injection and classify finish in the first stage, the estimates in the second.
+// normalize the source in the first stage or take a finished quotient from
+// the lane iterator, align it to the destination's rounding position in the
+// second, and round and pack it in the third. Compares, min/max, sign
+// injection and classify finish in the first stage and the estimates in the
+// second.
 `include "mvu_assert.svh"
 
 module mvu_fdiv_elem
@@ -60,7 +61,7 @@ module mvu_fdiv_elem
   assign cfg1 = fit_cfg(cfg1_i);
   assign cfg2 = fit_cfg(cfg2_i);
 
-  // Stage 1: unpack and normalize
+  // Stage 1, unpack and normalize
 
   logic       [ MAX_W-1:0] pre_sig;
   logic       [ EXP_W-1:0] pre_exp;
@@ -70,7 +71,7 @@ module mvu_fdiv_elem
   elem_t                   s1_d;
   elem_t                   s1_q;
 
-  // Integer source sign-extended to the slice, FP source unpacked
+  // Source unpack
   logic       [      63:0] b_wide;
   logic                    int_sign;
   logic       [ MAX_W-1:0] int_value;
@@ -274,7 +275,7 @@ module mvu_fdiv_elem
     end
   end
 
-  // Stage 2: align to the rounding position, or look up an estimate
+  // Stage 2, align or estimate
 
   logic     [6:0] table_value;
   logic     [6:0] table_index;
@@ -316,7 +317,7 @@ module mvu_fdiv_elem
     width = fit_fp(cfg1.width);
     exp   = (EXP_W + 2)'($signed(s1_q.exp));
 
-    // Right shift that puts the result LSB at bit 0 of the kept bits
+    // Alignment shift to the result LSB
     emin  = (EXP_W + 2)'(1 - bias_of(fit_fp(cfg1.dst.size)));
     if (cfg1.dst.is_int) begin
       shift_wide = (EXP_W + 2)'(MAX_W - 1) - exp;
@@ -348,7 +349,7 @@ module mvu_fdiv_elem
     s2_d.guard_bit = shifted[0];
     s2_d.sticky = s1_q.sticky || ((extended & lost_mask) != '0);
 
-    // Estimates, from the normalized exponent and significand
+    // Estimates
     norm_exp = exp + (EXP_W + 2)'(bias_of(width));
     if (cfg1.op == FDIV_RSQRT7) begin
       out_exp = ((EXP_W + 2)'(3 * bias_of(width) - 1) - norm_exp) >>> 1;
@@ -394,7 +395,7 @@ module mvu_fdiv_elem
     end
   end
 
-  // Stage 3: round and pack
+  // Stage 3, round and pack
 
   logic [MAX_W-1:0] s3_result_d;
   logic [      4:0] s3_flags_d;
@@ -440,7 +441,7 @@ module mvu_fdiv_elem
       rounded[0] = kept[0] || inexact;
     end
 
-    // FP destination, one case per format so that no field moves at run time
+    // FP destination, one case per format so no field moves at run time
     rounded_wide = 65'(rounded);
     emin = (EXP_W + 2)'(1 - bias_of(fp_dst));
     emax = (EXP_W + 2)'(bias_of(fp_dst));
@@ -481,8 +482,7 @@ module mvu_fdiv_elem
       end
     end
 
-    // Integer destination, saturated: compare the rounded magnitude with 2^n
-    // (unsigned) or 2^(n-1) (signed) through its bits at and above those
+    // Integer destination with saturation
     unique case (dst)
       SEW_8: begin
         above_top = rounded_wide[64:8] != '0;

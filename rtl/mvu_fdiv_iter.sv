@@ -1,9 +1,9 @@
-// Divide and square root iterator of one lane. The lane's elements are done
-// one after another: we normalize dividend and divisor through one shared
+// Divide and square root iterator of one lane, taking the lane's elements
+// one after another. We normalize dividend and divisor through one shared
 // normalizer, run a radix-2 SRT recurrence with a carry-save remainder at two
 // digits per cycle, then resolve the remainder sign and zero test with one
-// adder. Results leave as rounding input (or as a finished special value) for
-// the element slices, cut to each slice's width.
+// adder. Results leave as rounding input or as a finished special value, cut
+// to each slice's width.
 `include "mvu_assert.svh"
 
 module mvu_fdiv_iter
@@ -194,8 +194,7 @@ module mvu_fdiv_iter
     end
   end
 
-  // Final remainder: one adder sums the carry-save pair, then adds the
-  // correction when the remainder came out negative
+  // Final remainder through one shared adder
   logic [63:0] adder_b;
   logic [63:0] adder_sum;
   logic [63:0] final_root;
@@ -220,7 +219,7 @@ module mvu_fdiv_iter
   assign final_sig = final_root[Frac-1] ? (final_root << 4) : (final_root << 5);
   assign final_exp = final_root[Frac-1] ? res_exp_q : res_exp_q - EXP_W'(1);
 
-  // Iteration count at two digits a cycle: 14, 26 or 56 digits
+  // Iterations at two digits a cycle (14, 26 or 56 digits)
   logic [CountW-1:0] iterations;
   always_comb begin
     unique case (cfg_i.width)
@@ -357,7 +356,7 @@ module mvu_fdiv_iter
     end
   end
 
-  // Results, cut to the width of each slice with the cut bits in the sticky
+  // Results cut to each slice width, with the cut bits in the sticky
   for (genvar slice = 0; slice < NumSlices; slice++) begin : g_result
     localparam int unsigned SliceW = (slice == 0) ? 64 : ((slice == 1) ? 32 : 16);
     elem_kind_e kind_q;

@@ -1,5 +1,4 @@
-// One 64-bit lane of the FP divide unit: four element slices (64, 32, 16 and
-// 16 bits wide) and the lane's divide and square root iterator
+// FP divide lane with slices of 64, 32, 16 and 16 bits and one iterator
 `include "mvu_assert.svh"
 
 module mvu_fdiv_lane

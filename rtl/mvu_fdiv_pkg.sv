@@ -1,4 +1,4 @@
-// Types and format helpers of the FP divide and conversion unit
+// FP divide unit types and format helpers
 package mvu_fdiv_pkg;
   import mvu_pkg::*;
 
@@ -55,7 +55,7 @@ package mvu_fdiv_pkg;
     logic [4:0]       flags;
   } elem_t;
 
-  // Element after alignment: kept bits, the two bits below them and a sticky
+  // Element after alignment
   typedef struct packed {
     logic             done;
     logic             sign;
@@ -126,7 +126,7 @@ package mvu_fdiv_pkg;
     return 64'(sign) << (sew_bits(size) - 1);
   endfunction
 
-  // Integer saturation bounds of n = sew_bits(size) bits, zero-extended
+  // Integer saturation bounds, zero-extended
   function automatic logic [63:0] int_max(input logic is_signed, input vsew_e size);
     logic [63:0] ones;
     ones = ~64'd0 >> (64 - sew_bits(size));
@@ -203,7 +203,7 @@ package mvu_fdiv_pkg;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  // Round-up decision of the five IEEE modes; round to odd never increments
+  // Round-up decision. Round to odd never increments.
   function automatic logic round_up(input logic [2:0] rm, input logic sign, input logic lsb,
                                     input logic round_bit, input logic sticky);
     unique case (rm)
