@@ -580,7 +580,7 @@ module mvu_fma
     end
   end
 
-  // Steps in flight for the credit check
+  // Steps in flight
   logic [CreditW:0] in_flight_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

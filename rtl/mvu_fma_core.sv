@@ -146,7 +146,7 @@ module mvu_fma_core
     s1_rm_q   <= ctl_i.rm;
   end
 
-  // Stage 2, addend alignment and merge
+  // Stage 2, align addends
 
   logic [NumElems-1:0][FrameW-1:0] addend_part;
   logic [NumElems-1:0][1:0][FrameW-1:0] prod_part;
@@ -379,7 +379,7 @@ module mvu_fma_core
     s4_rm_q   <= s3_rm_q;
   end
 
-  // Stage 5, normalize down to emin
+  // Stage 5, normalize to emin
 
   logic [NumElems-1:0][ShiftW-1:0] norm_shift;
   logic [NumElems-1:0] below_range;

@@ -34,7 +34,7 @@ module mvu_fma_front
     logic           snan;
   } operand_t;
 
-  // Format decode narrowed to this element's formats
+  // Narrowed format decode
   function automatic vsew_e elem_fmt(input vsew_e fmt);
     if (P < 24) begin
       return SEW_16;
@@ -169,7 +169,7 @@ module mvu_fma_front
     end
   end
 
-  // Addend trailing zeros for the sticky bit
+  // Addend trailing zeros
   logic [P-1:0] addend_rev;
   logic         addend_empty;
 

@@ -113,7 +113,7 @@ module mvu_fma_lane
     endcase
   end
 
-  // Signs go to the cores only
+  // Signs used by cores only
   logic unused_signs;
   assign unused_signs = ^{raw_x[0][63], raw_x[1][63], raw_x[2][63], raw_x[3][63], raw_y[0][63],
                           raw_y[1][63], raw_y[2][63], raw_y[3][63]};
