@@ -304,7 +304,7 @@ module mvu_perm
     .idle_o      (eng_idle[ENG_MASK])
   );
 
-  // Only the owner works, so the shared channels never see two engines
+  // One engine on the channels
   `MVU_ASSERT(OneRequester, $onehot0(eng_rq_valid), clk_i, rst_ni)
   `MVU_ASSERT(OneWriter, $onehot0(eng_wr_valid), clk_i, rst_ni)
   `MVU_ASSERT(OneCompleter, $onehot0(eng_cpl_valid), clk_i, rst_ni)

@@ -124,7 +124,7 @@ module mvu_perm_fadd
   assign b = unpack(fmt_i, b_i);
   assign is_add = op_i == FADD_ADD;
 
-  // Field and fraction together order the magnitudes of one format
+  // Magnitude compare
   assign b_larger = {b.field, b.frac} > {a.field, a.frac};
   assign a_below = (a.sign != b.sign) ? a.sign : a.sign ^ b_larger;
 
@@ -190,7 +190,7 @@ module mvu_perm_fadd
 
   assign shifted = {s1_little_q, 3'b0} >> s1_shift_q;
 
-  // Bits shifted past the sticky position
+  // Bits shifted past sticky
   always_comb begin
     for (int i = 0; i < SigW; i++) begin
       lost_mask[i] = (i + 3) < int'(s1_shift_q);

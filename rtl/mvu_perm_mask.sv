@@ -482,7 +482,7 @@ module mvu_perm_mask
   logic                       w_drain;
   wr_req_t                    w_req;
 
-  // Bits below and at the edge index
+  // Bits up to the edge
   always_comb begin
     logic [15:0] chunk_below;
     logic [15:0] chunk_at;
@@ -500,7 +500,7 @@ module mvu_perm_mask
     end
   end
 
-  // Data and enables from the edge
+  // Edge to data and enables
   logic w_logic;
   logic w_set_at;
 
@@ -612,8 +612,7 @@ module mvu_perm_mask
     end
   end
 
-  // Completion. vcpop, vfirst, vmv.x.s and vfmv.f.s take their scalar from the
-  // payload.
+  // Completion
 
   logic w_scalar;
 

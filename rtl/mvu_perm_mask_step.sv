@@ -13,7 +13,7 @@ module mvu_perm_mask_step
     input  perm_op_e                   op_i,
     input  vsew_e                      sew_i,
     input  logic                       vm_i,
-    // Body bits or elements the step covers
+    // Step body limit
     input  logic     [            8:0] limit_i,
     input  logic     [      StepW-1:0] step_i,
     input  logic     [    GROUP_W-1:0] a_i,
@@ -59,7 +59,7 @@ module mvu_perm_mask_step
     return total;
   endfunction
 
-  // Lowest set bit, in two levels of 16
+  // Lowest set bit
   function automatic logic [7:0] first_one256(input logic [GROUP_W-1:0] bits);
     logic [15:0] chunk_any;
     logic [ 3:0] chunk;
@@ -184,7 +184,7 @@ module mvu_perm_mask_step
     elem_bits = (op_i == PERM_ID) ? '1 : by4 & elem_active;
   end
 
-  // Set bits below each element, from nibble counts in a shallow tree
+  // Set bits below each element
   always_comb begin
     logic [2:0] nibble_count[NumNibbles];
     logic [5:0] nibble_before[NumNibbles+1];

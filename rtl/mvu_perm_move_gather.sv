@@ -171,7 +171,7 @@ module mvu_perm_move_gather
     end
   end
 
-  // Lane word pick and element rotate
+  // Pick and rotate
   always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       logic [LANE_W-1:0] word;

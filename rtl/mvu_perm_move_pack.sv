@@ -100,7 +100,7 @@ module mvu_perm_move_pack
 
     step = opnd_i.ctx[CTX_STEP+:MOVE_STEP_W];
 
-    // Elements in [lower, vl), the same set as body_elems
+    // Body elements of the step
     ptr = opnd_i.ctx[CTX_ENTRY];
     step_wide = VL_W'(step);
     if (step_wide < upper_group[ptr]) upto = group_elems[ptr];
@@ -128,7 +128,7 @@ module mvu_perm_move_pack
       keep = byte_enables(chosen, entry_i.sew);
     end
 
-    // Dropped bytes up to each byte, as a Sklansky prefix count
+    // Sklansky prefix count of dropped bytes
     for (int index = 0; index < GROUP_BYTES; index++) begin
       sum[index] = (MOVE_BYTE_W + 1)'(!keep[index]);
     end

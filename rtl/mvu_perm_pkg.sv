@@ -17,7 +17,7 @@ package mvu_perm_pkg;
     return ENG_MASK;
   endfunction
 
-  // FP adder of the reduction engine
+  // Reduction FP adder
   typedef enum logic [1:0] {
     FADD_ADD = 2'd0,
     FADD_MIN = 2'd1,

@@ -251,7 +251,7 @@ module mvu_perm_red
     if (opnd_fire && beat_first) scalar_q <= opnd_i.a[LANE_W-1:0] & width_mask(insn_q.width);
   end
 
-  // FP element walk, lowest active element first
+  // FP element walk
 
   logic [  AccW-1:0] pick_index;
   logic              pick_any;

@@ -18,7 +18,7 @@ module mvu_perm_red_acc
 
     input vsew_e width_i,
 
-    // Whole-group write of the integer path
+    // Integer whole-group write
     input logic               whole_valid_i,
     input logic [GROUP_W-1:0] whole_i,
 

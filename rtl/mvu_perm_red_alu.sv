@@ -64,7 +64,7 @@ module mvu_perm_red_alu
       end
     end
 
-    // Other results by four-entry table lookup
+    // Other results by table lookup
     always_comb begin
       for (int byte_index = 0; byte_index < LANE_BYTES; byte_index++) begin
         logic [3:0] table_bits;
