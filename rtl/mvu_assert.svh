@@ -1,4 +1,4 @@
-// Assertion macros shared by every module
+// Assertion and cover macros
 `ifndef MVU_ASSERT_SVH
 `define MVU_ASSERT_SVH
 

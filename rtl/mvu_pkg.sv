@@ -350,7 +350,7 @@ package mvu_pkg;
     LSU_STORE
   } lsu_op_e;
 
-  // Memory addressing, from the mop and lumop/sumop fields
+  // Memory addressing modes
   typedef enum logic [1:0] {
     MOP_UNIT    = 2'd0,
     MOP_INDEX_U = 2'd1,
@@ -414,7 +414,7 @@ package mvu_pkg;
     uop_t              uop;
   } disp_t;
 
-  // Operand selection of one read request
+  // Read request operand selection
   typedef struct packed {
     logic                   valid;
     logic                   read;
@@ -482,7 +482,7 @@ package mvu_pkg;
     logic [NUM_GROUPS-1:0] release_groups;
   } rd_done_t;
 
-  // Unit to sequencer at the end of an instruction
+  // Completion, unit to sequencer
   typedef struct packed {
     logic [SLOT_W-1:0] slot;
     logic [4:0]        fflags;
@@ -505,7 +505,7 @@ package mvu_pkg;
     logic [ELEM_IDX_W-1:0] elem;
   } prepass_t;
 
-  // Sequencer state seen by the issue unit
+  // Sequencer state for issue
   typedef struct packed {
     logic                  valid;
     logic                  complete;
@@ -566,7 +566,7 @@ package mvu_pkg;
     logic [SEG_OFFSET_W-1:0] seg_last;
   } mem_txn_t;
 
-  // Memory instruction as held by the address unit
+  // Address unit memory instruction
   typedef struct packed {
     logic [SLOT_W-1:0]    slot;
     logic [LSU_TAG_W-1:0] tag;
