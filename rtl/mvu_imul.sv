@@ -93,7 +93,7 @@ module mvu_imul
     logic    sat;
   } wb_entry_t;
 
-  // Scalar over a lane, extended when widening
+  // Scalar replicated over a lane
   function automatic logic [LANE_W-1:0] scalar_lane(
       input logic [XLEN-1:0] value, input vsew_e width, input logic widen, input logic sign);
     logic [LANE_W-1:0] extended;
@@ -117,8 +117,7 @@ module mvu_imul
     return 3'(ElemLogMax) - 3'(width);
   endfunction
 
-  // A narrow source spans 2^ratio steps, read at the first and reused after
-  // that
+  // Source selector per step
   function automatic opnd_sel_t source_select(
       input logic use_source, input logic [VREG_W-1:0] vreg, input vsew_e eew, input vsew_e width,
       input logic [StepW-1:0] step, input logic first, input logic final_step, input logic sext);
@@ -415,7 +414,7 @@ module mvu_imul
     end
   end
 
-  // Byte enables of a full-group write
+  // Full-group byte enables
   function automatic logic [GROUP_BYTES-1:0] byte_enables(input logic [MASK_STEP_W-1:0] active,
                                                           input vsew_e width);
     logic [GROUP_BYTES-1:0] be;
@@ -503,7 +502,7 @@ module mvu_imul
     );
   end
 
-  // Divider, fed from the operand stage, which it holds until done
+  // Divider
   mvu_imul_div u_div (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),

@@ -38,7 +38,7 @@ module mvu_imul_div
     DIV_DONE
   } div_state_e;
 
-  // Extended element of a lane word
+  // Extended lane word element
   function automatic logic [LANE_W-1:0] element_of(
       input logic [LANE_W-1:0] word, input vsew_e width, input logic [ElemIdxW-1:0] elem,
       input logic sign);

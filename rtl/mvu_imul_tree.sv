@@ -74,7 +74,7 @@ module mvu_imul_tree
     return result;
   endfunction
 
-  // Bits of the element that holds multiplier bit 8 * chunk, in place
+  // Bits of the chunk's element
   function automatic logic [SpanW-1:0] inside_mask(input int unsigned elem_w,
                                                    input int unsigned chunk);
     logic [SpanW-1:0] result;
@@ -85,7 +85,7 @@ module mvu_imul_tree
     return result;
   endfunction
 
-  // One bit at the given distance above the top of that element
+  // One bit above that element
   function automatic logic [SpanW-1:0] above_mask(
       input int unsigned elem_w, input int unsigned chunk, input int unsigned distance);
     logic [SpanW-1:0] result;
