@@ -73,7 +73,7 @@ module mvu_ialu
     logic [LANE_W-1:0]   scalar;
   } entry_t;
 
-  // Scalar over a lane, extended when widening
+  // Scalar replicated over a lane
   function automatic logic [LANE_W-1:0] scalar_lane(
       input logic [XLEN-1:0] value, input vsew_e width, input logic widen, input logic sign);
     logic [LANE_W-1:0] extended;
@@ -160,7 +160,7 @@ module mvu_ialu
     disp_entry.scalar_a = (disp_uop.src_a == SRC_SCALAR);
     disp_entry.read_b = (op != IALU_MV);
 
-    // v0 is a mask for most ops, but data for merge and the carry ops
+    // v0 as mask, selector or carry
     disp_entry.mask_read = !disp_uop.vm;
     disp_entry.use_carry = !disp_uop.vm && (op inside {IALU_ADC, IALU_SBC, IALU_MADC, IALU_MSBC});
     disp_entry.mask_gates = !disp_uop.vm &&
@@ -328,8 +328,7 @@ module mvu_ialu
   logic                    in_valid;
   opnd_t                   in_opnd;
 
-  // A fixed-point step moves to the rounding stage, any other step straight
-  // to the write stage once nothing older is left in the rounding stage
+  // Stage moves in order
   assign e_to_f = e_valid_q && e_fixed && f_free;
   assign e_to_w = e_valid_q && !e_fixed && !f_valid_q && w_free;
   assign e_free = !e_valid_q || e_to_f || e_to_w;
@@ -390,7 +389,7 @@ module mvu_ialu
   assign exec_a  = exec.scalar_a ? {NUM_LANES{exec.scalar}} : e_a_q;
   assign e_fixed = (exec.op >= IALU_SADDU);
 
-  // Mask bits of the elements each lane holds
+  // Mask bits per lane
   always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       unique case (exec.width)

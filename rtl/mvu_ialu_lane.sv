@@ -30,7 +30,7 @@ module mvu_ialu_lane
   localparam int unsigned NumWidths = 4;
   localparam int unsigned SumW = LANE_W + LANE_BYTES + 1;
 
-  // Bit j of an element vector belongs to element j of the lane
+  // Element bits from top bytes
   function automatic logic [LANE_BYTES-1:0] element_pick(input logic [LANE_BYTES-1:0] per_byte,
                                                          input vsew_e width);
     unique case (width)
@@ -150,7 +150,7 @@ module mvu_ialu_lane
     end
   end
 
-  // Compares, taken at the top byte of every element
+  // Compares at element top bytes
   logic [LANE_BYTES-1:0] byte_equal;
   logic [LANE_BYTES-1:0] byte_less_unsigned;
   logic [LANE_BYTES-1:0] byte_less_signed;
@@ -253,7 +253,7 @@ module mvu_ialu_lane
     elem_average_round = element_pick_low(sum_low, width_i) & elem_valid;
   end
 
-  // Shifters per element width, with round and sticky bits
+  // Shifters per element width
   logic [    LANE_W-1:0] shift_left  [NumWidths];
   logic [    LANE_W-1:0] shift_right [NumWidths];
   logic [LANE_BYTES-1:0] shift_round [NumWidths];
@@ -400,7 +400,7 @@ module mvu_ialu_lane
     end
   end
 
-  // Narrowing clip, one bank per source width
+  // Narrowing clip per source width
   logic [    LANE_W-1:0] clip_value[NumWidths];
   logic [LANE_BYTES-1:0] clip_sat  [NumWidths];
 
