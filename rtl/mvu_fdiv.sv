@@ -70,7 +70,7 @@ module mvu_fdiv
     return 3'(ElemLogMax) - 3'(width);
   endfunction
 
-  // Source selector of one step. A narrow source is read once for two steps.
+  // Source selector per step
   function automatic opnd_sel_t source_select(
       input logic use_source, input logic [VREG_W-1:0] vreg, input vsew_e eew, input vsew_e width,
       input logic [StepW-1:0] step, input logic first, input logic final_step, input logic sext);
@@ -519,7 +519,7 @@ module mvu_fdiv
     );
   end
 
-  // Write request of the group leaving stage 3
+  // Stage 3 write request
 
   cfg_t          cfg3;
   logic    [4:0] elem_flags [MaxElems];

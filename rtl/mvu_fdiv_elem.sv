@@ -264,7 +264,7 @@ module mvu_fdiv_elem
         });
       end
 
-      // Quotient or root from the lane iterator, already cut to the slice width
+      // Iterator quotient or root
       default: s1_d = div_i;
     endcase
   end
@@ -317,7 +317,7 @@ module mvu_fdiv_elem
     width = fit_fp(cfg1.width);
     exp   = (EXP_W + 2)'($signed(s1_q.exp));
 
-    // Alignment shift to the result LSB
+    // Shift to the result LSB
     emin  = (EXP_W + 2)'(1 - bias_of(fit_fp(cfg1.dst.size)));
     if (cfg1.dst.is_int) begin
       shift_wide = (EXP_W + 2)'(MAX_W - 1) - exp;
@@ -541,7 +541,7 @@ module mvu_fdiv_elem
     end
   end
 
-  // Each slice reads the configuration fields of its own stages only
+  // Other stages' configuration fields
   logic unused_cfg;
   assign unused_cfg = ^{cfg0, cfg1, cfg2};
 

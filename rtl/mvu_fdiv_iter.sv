@@ -147,7 +147,7 @@ module mvu_fdiv_iter
   assign norm_sig = load_sig << load_zeros;
   assign norm_exp = fp_exponent(load_fields, cfg_i.width) - EXP_W'(load_zeros);
 
-  // Special operands, decided once both are loaded
+  // Special operands
   logic special;
   logic [63:0] special_value;
   logic [4:0] special_flags;
@@ -194,7 +194,7 @@ module mvu_fdiv_iter
     end
   end
 
-  // Final remainder through one shared adder
+  // Final remainder, one adder
   logic [63:0] adder_b;
   logic [63:0] adder_sum;
   logic [63:0] final_root;
@@ -356,7 +356,7 @@ module mvu_fdiv_iter
     end
   end
 
-  // Results cut to each slice width, with the cut bits in the sticky
+  // Results cut per slice
   for (genvar slice = 0; slice < NumSlices; slice++) begin : g_result
     localparam int unsigned SliceW = (slice == 0) ? 64 : ((slice == 1) ? 32 : 16);
     elem_kind_e kind_q;

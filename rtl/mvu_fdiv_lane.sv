@@ -47,7 +47,7 @@ module mvu_fdiv_lane
     logic [LANE_W-1:0] width_mask;
     logic [SliceW-1:0] slice_result;
 
-    // Element `slice` of the lane at the datapath width
+    // Slice element at datapath width
     assign width_mask = ~64'd0 >> (64 - sew_bits(cfg0_i.width));
     assign a_slice = SliceW'((a_i >> (sew_bits(cfg0_i.width) * slice)) & width_mask);
     assign b_slice = SliceW'((b_i >> (sew_bits(cfg0_i.width) * slice)) & width_mask);

@@ -1,4 +1,4 @@
-// FP divide unit types and format helpers
+// FP divide types and helpers
 package mvu_fdiv_pkg;
   import mvu_pkg::*;
 
@@ -6,7 +6,7 @@ package mvu_fdiv_pkg;
   // normalized FP64 subnormals
   localparam int unsigned EXP_W = 14;
 
-  // Internal rounding mode of vfncvt.rod, next to the frm encodings
+  // Round to odd for vfncvt.rod, in a reserved frm encoding
   localparam logic [2:0] RM_ODD = 3'd5;
 
   typedef enum logic [2:0] {
@@ -19,7 +19,7 @@ package mvu_fdiv_pkg;
     KIND_CLASSIFY
   } fdiv_kind_e;
 
-  // One side of an operation: an FP format or an integer of that width
+  // Operation side, FP or integer
   typedef struct packed {
     logic  is_int;
     logic  is_signed;
@@ -137,7 +137,7 @@ package mvu_fdiv_pkg;
     return is_signed ? (64'd1 << (sew_bits(size) - 1)) : 64'd0;
   endfunction
 
-  // Raw fields of an FP value held in the low bits
+  // Raw FP fields
   typedef struct packed {
     logic           sign;
     logic           zero;
