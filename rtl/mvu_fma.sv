@@ -90,9 +90,8 @@ module mvu_fma
     endcase
   endfunction
 
-  // Source selector of one step. A narrow source spans two steps, read at the
-  // first and reused at the second, and its final use carries last even when
-  // it only reuses the held group.
+  // Source selector per step. The final use of a narrow source carries last
+  // even when it only reuses the held group.
   function automatic opnd_sel_t source_select(
       input logic use_source, input logic [VREG_W-1:0] vreg, input vsew_e eew, input vsew_e width,
       input logic [StepW-1:0] step, input logic first, input logic final_step);

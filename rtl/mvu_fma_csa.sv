@@ -1,7 +1,4 @@
-// Carry-save reduction of ROWS_IN rows to ROWS_OUT rows by levels of 3:2
-// counters. Input row r is placed at bit r * ROW_STEP of the WIDTH-bit frame.
-// We place the rows here rather than in the caller because synthesis keeps
-// this module apart and only optimizes away the zeros it sees inside.
+// Carry-save reduction of ROWS_IN rows to ROWS_OUT rows by 3:2 counters
 module mvu_fma_csa #(
     parameter int unsigned WIDTH = 8,
     parameter int unsigned ROWS_IN = 3,
@@ -40,6 +37,8 @@ module mvu_fma_csa #(
   // signal
   logic [WIDTH-1:0] level_rows[Levels+1][ROWS_IN]  /* verilator split_var */;
 
+  // Place row r at bit r * ROW_STEP here rather than in the caller, because
+  // synthesis keeps this module apart and only removes the zeros it sees inside
   for (genvar r = 0; r < ROWS_IN; r++) begin : g_input
     assign level_rows[0][r] = WIDTH'(rows_i[r]) << (r * ROW_STEP);
   end

@@ -150,9 +150,8 @@ module mvu_fma_front
     inf_sign = prod_inf ? sign_prod : sign_add;
 
     // Addend placement. An addend more than P+3 bits above the product goes
-    // to the top of the window and the product stays put, because below the
-    // addend's round bit it acts only as a sticky bit. A zero product takes
-    // the same path.
+    // to the top of the window, because below its round bit the product acts
+    // only as a sticky bit. A zero product takes the same path.
     exp_prod = op_a.exp + op_b.exp;
     exp_diff = op_c.exp - exp_prod;
     addend_off = 1'b0;

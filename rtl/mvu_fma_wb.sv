@@ -1,8 +1,4 @@
-// Write-back buffer of the FMA unit, kept in order in a 1R1W RAM with only
-// the pointers and the count in flops. The RAM output register holds the head
-// entry while it waits for its write, and a pop reads the next entry so the
-// buffer still drains one entry per cycle. An entry is readable from the
-// cycle after its push.
+// Write-back buffer of the FMA unit in a 1R1W RAM
 `include "mvu_assert.svh"
 
 module mvu_fma_wb
@@ -57,6 +53,9 @@ module mvu_fma_wb
     end
   end
 
+  // The RAM output register holds the head entry, and a pop reads the next
+  // one so the buffer drains one entry per cycle. An entry is readable from
+  // the cycle after its push.
   mvu_ram_1r1w #(
       .DEPTH(DEPTH),
       .WIDTH(EntryW)
