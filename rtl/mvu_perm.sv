@@ -206,11 +206,10 @@ module mvu_perm
   assign wr_valid_o = wr_valid_q;
   assign wr_o = wr_q;
 
-  // Completions. An engine reports a completion once its last write is in the
-  // write register, so the completion waits in the hold register until that
-  // write is taken. A second one cannot arrive behind it because the engines
-  // decide completions only while wr_ready is high, and it is low while one
-  // waits.
+  // Completions. A completion waits in the hold register until the engine's
+  // last write leaves the write register. No second one can arrive behind it
+  // because the engines decide completions only while wr_ready is high, and
+  // it is low while one waits.
   logic cpl_arrive;
   logic cpl_hold_valid_q;
   cpl_t cpl_hold_q;

@@ -1,6 +1,4 @@
-// Exact FP16 to FP32 and FP32 to FP64 widening of the reduction engine, as
-// vfwcvt.f.f.v does it. Both formats share one 23-bit normalizer for
-// subnormal sources, and every NaN widens to the canonical NaN.
+// Exact FP widening of the reduction engine, as vfwcvt.f.f.v does it
 `include "mvu_assert.svh"
 
 module mvu_perm_fwiden
