@@ -38,10 +38,9 @@ module mvu_imul
   output cpl_t cpl_o
 );
 
-  // A step holds a credit from its operands to its write. A returned credit is
-  // spent a cycle later because the operand ready is a register, so we need
-  // five credits for one step per cycle. The write register and the queue
-  // behind it hold all five.
+  // A step holds a credit from its operands to its write. We need five credits
+  // for one step per cycle because a returned credit is spent a cycle later
+  // behind the registered operand ready.
   localparam int unsigned WbDepth = 4;
   localparam int unsigned Credits = WbDepth + 1;
   localparam int unsigned CreditW = $clog2(Credits + 1);
@@ -355,9 +354,7 @@ module mvu_imul
   assign opnd_fire = opnd_valid_i && opnd_ready_q;
   assign opnd_ready_o = opnd_ready_q;
 
-  // Next cycle's ready, to drive the port from a register. A step can be
-  // taken when the stage will be empty, holds a multiply, which always moves
-  // on, or holds a divide that finishes then.
+  // Next cycle's ready, to drive the port from a register
   always_comb begin
     r0_valid_d = opnd_fire || (r0_valid_q && !r0_leave);
     r0_divide_d = opnd_fire ? opnd_entry.divide : r0.divide;
