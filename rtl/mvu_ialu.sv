@@ -38,8 +38,8 @@ module mvu_ialu
   output cpl_t cpl_o
 );
 
-  // An instruction covers at most 16 groups (LMUL 8, or a source group of
-  // EMUL 8 per step), so a step number fits in four bits and a count in five.
+  // At most 16 groups per instruction (LMUL 8, or an EMUL 8 source), so a
+  // step count needs five bits
   localparam int unsigned StepW = 5;
   localparam int unsigned ElemLogMax = $clog2(MAX_GROUP_ELEMS);
   localparam int unsigned ElemCountW = ElemLogMax + 1;
@@ -97,9 +97,8 @@ module mvu_ialu
     return 3'(ElemLogMax) - 3'(width);
   endfunction
 
-  // Source selector of one step. A narrow source spans 2^ratio steps, read at
-  // the first and reused after that, and its final use carries last even when
-  // it only reuses the held group.
+  // Source selector per step. The final use of a narrow source carries last
+  // even when it only reuses the held group.
   function automatic opnd_sel_t source_select(
       input logic use_source, input logic [VREG_W-1:0] vreg, input vsew_e eew, input vsew_e width,
       input logic [StepW-1:0] step, input logic first, input logic final_step, input logic sext);
@@ -149,8 +148,7 @@ module mvu_ialu
     disp_entry.sext = op inside {IALU_WADD, IALU_WSUB, IALU_SEXT};
     disp_entry.vxrm = disp_uop.vxrm;
 
-    // Source widths. Only the narrow vs2 of the widening and extension forms
-    // comes from decode.
+    // Source widths
     disp_entry.eew_a = (widen || disp_entry.narrow) ? disp_uop.sew : disp_entry.width;
     disp_entry.eew_b = (widen || op inside {IALU_ZEXT, IALU_SEXT}) ? disp_uop.eew_b :
         disp_entry.width;
@@ -334,8 +332,7 @@ module mvu_ialu
   assign e_free = !e_valid_q || e_to_f || e_to_w;
 
   // Drive the operand ready from the skid register because the stall behind
-  // it reaches back from the register file's write ready. An operand that
-  // arrives while the execute stage is held waits in the skid.
+  // it reaches back from the register file's write ready
   assign opnd_ready_o = !skid_valid_q;
   assign in_valid = skid_valid_q || opnd_valid_i;
   assign in_opnd = skid_valid_q ? skid_q : opnd_i;
