@@ -384,8 +384,7 @@ module mvu_fdiv
 
   // Drive the operand ready from the skid register because the stall behind
   // it reaches back from the register file's write ready and the lane
-  // iterators. An operand that arrives while the capture stage is held waits
-  // in the skid.
+  // iterators
   assign opnd_ready_o = !skid_valid_q;
   assign in_valid = skid_valid_q || opnd_valid_i;
   assign in_opnd = skid_valid_q ? skid_q : opnd_i;

@@ -467,8 +467,7 @@ module mvu_fdiv_elem
       end
     endcase
 
-    // Tininess after rounding: a value just below 2^emin is tiny unless
-    // rounding at full precision would carry it up to 2^emin
+    // Tininess after rounding
     carry_unbounded = mant_ones && s2_q.round_bit &&
         round_up(rm, s2_q.sign, s2_q.round_bit, s2_q.guard_bit, s2_q.sticky);
     tiny = (exp < emin - 1) || (exp == emin - 1 && !carry_unbounded);
