@@ -337,7 +337,7 @@ module mvu_perm_red
 
   assign stream_drained = stream_end_q && !e_valid_q && !x_valid_q && (busy_now == '0);
 
-  // Tree walk. Level l adds accumulator u + 2^l into u = node << (l + 1).
+  // Tree walk. Level l adds accumulator u + 2^l into u, where u = node << (l + 1).
 
   logic [LevelW-1:0] level_q;
   logic [  AccW-1:0] node_q;
