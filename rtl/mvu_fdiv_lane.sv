@@ -1,5 +1,4 @@
-// One 64-bit lane of the FP divide unit: four element slices (64, 32, 16 and
-// 16 bits wide) and the lane's divide and square root iterator
+// FP divide lane with slices of 64, 32, 16 and 16 bits and one iterator
 `include "mvu_assert.svh"
 
 module mvu_fdiv_lane
@@ -48,7 +47,7 @@ module mvu_fdiv_lane
     logic [LANE_W-1:0] width_mask;
     logic [SliceW-1:0] slice_result;
 
-    // Element `slice` of the lane at the datapath width
+    // Slice element at datapath width
     assign width_mask = ~64'd0 >> (64 - sew_bits(cfg0_i.width));
     assign a_slice = SliceW'((a_i >> (sew_bits(cfg0_i.width) * slice)) & width_mask);
     assign b_slice = SliceW'((b_i >> (sew_bits(cfg0_i.width) * slice)) & width_mask);

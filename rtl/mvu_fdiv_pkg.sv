@@ -1,4 +1,4 @@
-// Types and format helpers of the FP divide and conversion unit
+// FP divide types and helpers
 package mvu_fdiv_pkg;
   import mvu_pkg::*;
 
@@ -6,7 +6,7 @@ package mvu_fdiv_pkg;
   // normalized FP64 subnormals
   localparam int unsigned EXP_W = 14;
 
-  // Internal rounding mode of vfncvt.rod, next to the frm encodings
+  // Round to odd for vfncvt.rod, in a reserved frm encoding
   localparam logic [2:0] RM_ODD = 3'd5;
 
   typedef enum logic [2:0] {
@@ -19,7 +19,7 @@ package mvu_fdiv_pkg;
     KIND_CLASSIFY
   } fdiv_kind_e;
 
-  // One side of an operation: an FP format or an integer of that width
+  // Operation side, FP or integer
   typedef struct packed {
     logic  is_int;
     logic  is_signed;
@@ -55,7 +55,7 @@ package mvu_fdiv_pkg;
     logic [4:0]       flags;
   } elem_t;
 
-  // Element after alignment: kept bits, the two bits below them and a sticky
+  // Element after alignment
   typedef struct packed {
     logic             done;
     logic             sign;
@@ -126,7 +126,7 @@ package mvu_fdiv_pkg;
     return 64'(sign) << (sew_bits(size) - 1);
   endfunction
 
-  // Integer saturation bounds of n = sew_bits(size) bits, zero-extended
+  // Integer saturation bounds, zero-extended
   function automatic logic [63:0] int_max(input logic is_signed, input vsew_e size);
     logic [63:0] ones;
     ones = ~64'd0 >> (64 - sew_bits(size));
@@ -137,7 +137,7 @@ package mvu_fdiv_pkg;
     return is_signed ? (64'd1 << (sew_bits(size) - 1)) : 64'd0;
   endfunction
 
-  // Raw fields of an FP value held in the low bits
+  // Raw FP fields
   typedef struct packed {
     logic           sign;
     logic           zero;
@@ -203,7 +203,7 @@ package mvu_fdiv_pkg;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  // Round-up decision of the five IEEE modes; round to odd never increments
+  // Round-up decision. Round to odd never increments.
   function automatic logic round_up(input logic [2:0] rm, input logic sign, input logic lsb,
                                     input logic round_bit, input logic sticky);
     unique case (rm)

@@ -1,8 +1,4 @@
-// Carry-save reduction of ROWS_IN rows to ROWS_OUT rows by levels of 3:2
-// counters, each level taking the rows in groups of three. Input row r is
-// ROW_W bits wide and is placed at bit r * ROW_STEP of the WIDTH-bit frame.
-// The placement is done here rather than by the caller because synthesis
-// keeps this module apart, and only zeros known inside it are optimized away.
+// Carry-save reduction of ROWS_IN rows to ROWS_OUT rows by 3:2 counters
 module mvu_fma_csa #(
     parameter int unsigned WIDTH = 8,
     parameter int unsigned ROWS_IN = 3,
@@ -37,10 +33,12 @@ module mvu_fma_csa #(
   localparam int unsigned Levels = level_count();
   localparam int unsigned RowsLeft = rows_at(Levels);
 
-  // Split per element for Verilator, which otherwise sees the levels as one
-  // circular signal
+  // Split per element so Verilator does not see the levels as one circular
+  // signal
   logic [WIDTH-1:0] level_rows[Levels+1][ROWS_IN]  /* verilator split_var */;
 
+  // Place row r at bit r * ROW_STEP here rather than in the caller, because
+  // synthesis keeps this module apart and only removes the zeros it sees inside
   for (genvar r = 0; r < ROWS_IN; r++) begin : g_input
     assign level_rows[0][r] = WIDTH'(rows_i[r]) << (r * ROW_STEP);
   end

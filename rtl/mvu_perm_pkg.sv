@@ -1,8 +1,8 @@
-// Types shared by the engines of the permutation unit
+// Permutation unit types
 package mvu_perm_pkg;
   import mvu_pkg::*;
 
-  // Engines of mvu_perm
+  // Engines
   typedef enum logic [1:0] {
     ENG_RED  = 2'd0,
     ENG_MOVE = 2'd1,
@@ -10,14 +10,14 @@ package mvu_perm_pkg;
   } perm_engine_e;
   localparam int unsigned NUM_ENGINES = 3;
 
-  // Reductions, slides, gathers and compress, then mask operations and moves
+  // Engine by opcode range, which relies on the order of the perm opcodes
   function automatic perm_engine_e engine_of(logic [OP_W-1:0] op);
     if (op <= OP_W'(PERM_FWREDUSUM)) return ENG_RED;
     if (op <= OP_W'(PERM_COMPRESS)) return ENG_MOVE;
     return ENG_MASK;
   endfunction
 
-  // FP adder of the reduction engine
+  // Reduction FP adder
   typedef enum logic [1:0] {
     FADD_ADD = 2'd0,
     FADD_MIN = 2'd1,
