@@ -443,11 +443,6 @@ Writes and completion
      - seq
      - ``wr_done_t``, no ready
      - the bank write was performed this cycle
-   * - ``wr_credit[6]``
-     - vrf
-     - units
-     - pulse
-     - one write of that port was performed (for units that cannot stall)
    * - ``cpl_valid[6]``, ``cpl``
      - units
      - seq

@@ -5,7 +5,5 @@ lint_off -rule UNUSEDPARAM -file "*/mvu_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/mvu_pkg.sv" -match "*function variable*"
 // huge is the 2 MiB flag of the translation response; the generated C++ never uses it as a keyword
 lint_off -rule SYMRSVDWORD -file "*/mvu_pkg.sv" -match "*huge*"
-// A write credit pulses with the write handshake, which the FMA and multiply units count themselves
-lint_off -rule UNUSEDSIGNAL -file "*/mvu_top.sv" -match "*'wr_credit'*"
 // The units gate their ready and valid outputs with rst_ni so that nothing is offered in reset
 lint_off -rule SYNCASYNCNET -file "*/mvu_fifo.sv"

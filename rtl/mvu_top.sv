@@ -94,7 +94,6 @@ module mvu_top
   logic [NUM_WP-1:0] wr_valid;
   logic [NUM_WP-1:0] wr_ready;
   wr_req_t     wr[NUM_WP];
-  logic [NUM_WP-1:0] wr_credit;
   wr_done_t    wr_done[NUM_WP];
   rd_done_t    rd_done[NUM_RQ];
 
@@ -185,7 +184,6 @@ module mvu_top
     .wr_valid_i  (wr_valid),
     .wr_ready_o  (wr_ready),
     .wr_i        (wr),
-    .wr_credit_o (wr_credit),
     .wr_done_o   (wr_done),
     .rd_done_o   (rd_done)
   );

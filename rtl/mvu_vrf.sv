@@ -31,7 +31,6 @@ module mvu_vrf
   input  logic     [NUM_WP-1:0] wr_valid_i,
   output logic     [NUM_WP-1:0] wr_ready_o,
   input  wr_req_t               wr_i       [NUM_WP],
-  output logic     [NUM_WP-1:0] wr_credit_o,
   output wr_done_t              wr_done_o  [NUM_WP],
   output rd_done_t              rd_done_o  [NUM_RQ]
 );
@@ -194,7 +193,6 @@ module mvu_vrf
     .wr_valid_i     (wr_valid_i),
     .wr_ready_o     (wr_ready_o),
     .wr_i           (wr_i),
-    .wr_credit_o    (wr_credit_o),
     .wr_done_o      (wr_done_o),
     .bank_wr_en_o   (bank_wr_en),
     .bank_wr_group_o(bank_wr_group),

@@ -14,7 +14,6 @@ module mvu_vrf_write_arb
   input  logic     [     NUM_WP-1:0] wr_valid_i,
   output logic     [     NUM_WP-1:0] wr_ready_o,
   input  wr_req_t                    wr_i           [   NUM_WP],
-  output logic     [     NUM_WP-1:0] wr_credit_o,
   output wr_done_t                   wr_done_o      [   NUM_WP],
   output logic     [  NUM_BANKS-1:0] bank_wr_en_o,
   output logic     [GROUP_IDX_W-1:0] bank_wr_group_o[NUM_BANKS],
@@ -138,7 +137,6 @@ module mvu_vrf_write_arb
   always_comb begin
     for (int wp = 0; wp < NUM_WP; wp++) begin
       wr_ready_o[wp] = win[port_bank[wp]][wp];
-      wr_credit_o[wp] = wr_ready_o[wp];
       wr_done_o[wp].valid = wr_ready_o[wp];
       wr_done_o[wp].slot = wr_i[wp].slot;
       wr_done_o[wp].group = wr_i[wp].group;

@@ -190,7 +190,6 @@ module mvu_vrf_write_arb_check
   input logic [     NUM_WP-1:0] wr_valid_i,
   input logic [     NUM_WP-1:0] wr_ready_o,
   input wr_req_t                wr_i           [   NUM_WP],
-  input logic [     NUM_WP-1:0] wr_credit_o,
   input wr_done_t               wr_done_o      [   NUM_WP],
   input logic [  NUM_BANKS-1:0] bank_wr_en_o,
   input logic [GROUP_IDX_W-1:0] bank_wr_group_o[NUM_BANKS]
@@ -250,7 +249,7 @@ module mvu_vrf_write_arb_check
   always_comb begin
     for (int wp = 0; wp < NUM_WP; wp++) begin
       report_wrong[wp] = (wr_ready_o[wp] && !(wr_valid_i[wp] && active_i)) ||
-          wr_credit_o[wp] != wr_ready_o[wp] || wr_done_o[wp].valid != wr_ready_o[wp] ||
+          wr_done_o[wp].valid != wr_ready_o[wp] ||
           (wr_ready_o[wp] && (wr_done_o[wp].slot != wr_i[wp].slot ||
                               wr_done_o[wp].group != wr_i[wp].group ||
                               wr_done_o[wp].last != wr_i[wp].last));

@@ -41,7 +41,7 @@ module vrf_write_arb_top
     input wr_req_t              wr        [NUM_WP]
 );
 
-  logic [NUM_WP-1:0] wr_ready, wr_credit;
+  logic [NUM_WP-1:0] wr_ready;
   wr_done_t wr_done[NUM_WP];
   logic [NUM_BANKS-1:0] bank_wr_en;
   logic [GROUP_IDX_W-1:0] bank_wr_group[NUM_BANKS];
@@ -56,7 +56,6 @@ module vrf_write_arb_top
       .wr_valid_i     (wr_valid),
       .wr_ready_o     (wr_ready),
       .wr_i           (wr),
-      .wr_credit_o    (wr_credit),
       .wr_done_o      (wr_done),
       .bank_wr_en_o   (bank_wr_en),
       .bank_wr_group_o(bank_wr_group),

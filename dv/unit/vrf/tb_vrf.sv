@@ -107,7 +107,6 @@ module tb_vrf;
   logic     [NUM_WP-1:0] wr_valid;
   logic     [NUM_WP-1:0] wr_ready;
   wr_req_t               wr        [NUM_WP];
-  logic     [NUM_WP-1:0] wr_credit;
   wr_done_t              wr_done   [NUM_WP];
   rd_done_t              rd_done   [NUM_RQ];
 
@@ -125,7 +124,6 @@ module tb_vrf;
     .wr_valid_i  (wr_valid),
     .wr_ready_o  (wr_ready),
     .wr_i        (wr),
-    .wr_credit_o (wr_credit),
     .wr_done_o   (wr_done),
     .rd_done_o   (rd_done)
   );
@@ -578,7 +576,6 @@ module tb_vrf;
       handshake = wdrv_valid[w] && wr_ready[w];
       if (wr_done[w].valid !== handshake)
         fail($sformatf("wr_done %0d does not match the write", w));
-      if (wr_credit[w] !== handshake) fail($sformatf("wr_credit %0d does not match the write", w));
     end
 
     // Oldest slot first on every bank, lower port on a tie
@@ -904,7 +901,7 @@ module tb_vrf;
   endfunction
 
   function automatic void check_reset_outputs();
-    if (rq_ready !== '0 || opnd_valid !== '0 || wr_ready !== '0 || wr_credit !== '0) begin
+    if (rq_ready !== '0 || opnd_valid !== '0 || wr_ready !== '0) begin
       fail("ready or valid high during reset");
     end
     for (int r = 0; r < NUM_RQ; r++) if (rd_done[r].valid !== 1'b0) fail("release during reset");

@@ -276,9 +276,6 @@ Each line is a known gap of this build and its reason.
   cycle inside the block.
 - The dispatch buffer of `mvu_seq` is checked by simulation assertions
   only; the sequencer proof does not model it.
-- `mvu_vrf` has a `wr_credit` output that `mvu_top` leaves unconnected,
-  although the interface table of the architecture document lists it. The
-  FMA and the multiplier count their own credits from the write handshake.
 - `make synth` of the whole design was last completed on the RTL at the
   start of this build (see above), before most of its unit-boundary
   registers, so the whole block's timing with them is not measured.
