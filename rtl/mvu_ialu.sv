@@ -62,7 +62,6 @@ module mvu_ialu
     logic                mask_read;
     logic                mask_gates;
     logic                use_carry;
-    logic                empty;
     logic [VL_W-1:0]     vl;
     logic [VSTART_W-1:0] vstart;
     logic [StepW-1:0]    first_step;
@@ -126,6 +125,7 @@ module mvu_ialu
 
   uop_t   disp_uop;
   entry_t disp_entry;
+  logic   disp_empty;
   logic   disp_fire;
 
   assign disp_uop = disp_i.uop;
@@ -168,7 +168,7 @@ module mvu_ialu
 
     disp_entry.vl = disp_uop.vl;
     disp_entry.vstart = disp_uop.vstart;
-    disp_entry.empty = (VL_W'(disp_uop.vstart) >= disp_uop.vl);
+    disp_empty = (VL_W'(disp_uop.vstart) >= disp_uop.vl);
 
     per_step = ElemCountW'(MAX_GROUP_ELEMS) >> disp_entry.width;
     rounded_vl = (VL_W + 1)'(disp_uop.vl) + (VL_W + 1)'(per_step - 1'b1);
@@ -208,7 +208,7 @@ module mvu_ialu
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (1'b0),
-      .push_valid_i(disp_valid_i),
+      .push_valid_i(disp_valid_i && !disp_empty),
       .push_ready_o(order_push_ready),
       .push_data_i (disp_i.slot),
       .pop_valid_o (order_valid),
@@ -232,11 +232,9 @@ module mvu_ialu
   logic                step_final;
   logic                rq_load;
   logic                step_issue;
-  logic                empty_retire;
   logic                rq_valid_q;
   op_req_t             rq_q;
   op_req_t             rq_d;
-  logic                write_completes;
 
   always_comb begin
     logic [ELEM_IDX_W-1:0] step_base;
@@ -248,9 +246,8 @@ module mvu_ialu
     step_final = (step == head.final_step);
 
     rq_load = !rq_valid_q || rq_ready_i;
-    step_issue = order_valid && !head.empty && rq_load;
-    empty_retire = order_valid && head.empty && !write_completes;
-    order_pop = (step_issue && step_final) || empty_retire;
+    step_issue = order_valid && rq_load;
+    order_pop = step_issue && step_final;
 
     step_base = ELEM_IDX_W'(step) << elem_log(head.width);
     next_base = step_base[7:0] + (8'd1 << elem_log(head.width));
@@ -596,9 +593,7 @@ module mvu_ialu
   logic    w_drain;
   logic    w_load;
   logic    w_final;
-  logic    cpl_valid_q;
-  logic [SLOT_W-1:0] cpl_slot_q;
-  logic    cpl_vxsat_q;
+  logic    write_completes;
 
   // A step with no active element still passes through here, so completion
   // always follows the last step in order. It is written only when it carries
@@ -643,19 +638,85 @@ module mvu_ialu
   assign wr_valid_o = w_write_q;
   assign wr_o = w_req_q;
 
+  // Completion order
+
+  logic                             cpl_order_push_ready;
+  logic                             cpl_order_valid;
+  logic   [             SLOT_W-1:0] cpl_order_slot;
+  logic   [$clog2(NUM_SLOTS+1)-1:0] cpl_order_count;
+  logic                             cpl_head_finished;
+  logic                             cpl_next;
+  logic   [          NUM_SLOTS-1:0] finished_q;
+  logic   [          NUM_SLOTS-1:0] finished_d;
+  logic   [          NUM_SLOTS-1:0] finished_vxsat_q;
+  logic   [          NUM_SLOTS-1:0] finished_vxsat_d;
+  logic                             cpl_valid_q;
+  logic   [             SLOT_W-1:0] cpl_slot_q;
+  logic                             cpl_vxsat_q;
+
+  // Completions leave in dispatch order from a queue of their own. An
+  // instruction with no active element takes no step, so it is finished at
+  // dispatch and leaves once every older one has left. A last step that
+  // drains while an older finished slot is leaving is marked finished too and
+  // leaves after it.
+  mvu_fifo #(
+      .DEPTH (NUM_SLOTS),
+      .data_t(logic [SLOT_W-1:0])
+  ) u_cpl_order (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(disp_valid_i),
+      .push_ready_o(cpl_order_push_ready),
+      .push_data_i (disp_i.slot),
+      .pop_valid_o (cpl_order_valid),
+      .pop_ready_i (cpl_next),
+      .pop_data_o  (cpl_order_slot),
+      .count_o     (cpl_order_count)
+  );
+
+  assign cpl_head_finished = finished_q[cpl_order_slot];
+  assign cpl_next = cpl_order_valid && (cpl_head_finished || write_completes);
+
+  always_comb begin
+    finished_d = finished_q;
+    finished_vxsat_d = finished_vxsat_q;
+    if (cpl_next) begin
+      finished_d[cpl_order_slot] = 1'b0;
+    end
+    if (write_completes && cpl_head_finished) begin
+      finished_d[w_req_q.slot] = 1'b1;
+      finished_vxsat_d[w_req_q.slot] = sat_run_q || w_sat_q;
+    end
+    if (disp_fire && disp_empty) begin
+      finished_d[disp_i.slot] = 1'b1;
+      finished_vxsat_d[disp_i.slot] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      finished_q <= '0;
+    end else begin
+      finished_q <= finished_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    finished_vxsat_q <= finished_vxsat_d;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cpl_valid_q <= 1'b0;
       cpl_slot_q  <= '0;
       cpl_vxsat_q <= 1'b0;
     end else begin
-      cpl_valid_q <= write_completes || empty_retire;
-      if (write_completes) begin
-        cpl_slot_q  <= w_req_q.slot;
-        cpl_vxsat_q <= sat_run_q || w_sat_q;
-      end else if (empty_retire) begin
-        cpl_slot_q  <= order_slot;
-        cpl_vxsat_q <= 1'b0;
+      cpl_valid_q <= cpl_next;
+      if (cpl_next) begin
+        cpl_slot_q  <= cpl_order_slot;
+        cpl_vxsat_q <= cpl_head_finished ? finished_vxsat_q[cpl_order_slot] :
+            (sat_run_q || w_sat_q);
       end
     end
   end
@@ -710,7 +771,7 @@ module mvu_ialu
               clk_i, rst_ni)
   `MVU_ASSERT(
       DispStepsFit,
-      disp_valid_i && !disp_entry.empty |-> disp_entry.final_step < StepW'(GROUPS_PER_REG * 8),
+      disp_valid_i && !disp_empty |-> disp_entry.final_step < StepW'(GROUPS_PER_REG * 8),
       clk_i, rst_ni)
   `MVU_ASSERT(DispVectorWidthAgrees,
               disp_valid_i && disp_entry.read_a |-> disp_uop.eew_a == disp_entry.eew_a, clk_i,
@@ -727,6 +788,13 @@ module mvu_ialu
   `MVU_ASSERT(WriteOnValidStep, w_write_q |-> w_valid_q, clk_i, rst_ni)
   `MVU_ASSERT(OrderNeverFull, disp_valid_i |-> order_push_ready, clk_i, rst_ni)
   `MVU_ASSERT(WriteHasEnables, wr_valid_o |-> wr_o.be != '0 || wr_o.last, clk_i, rst_ni)
-  `MVU_ASSERT(StepInRange, order_valid && !head.empty |-> step <= head.final_step, clk_i, rst_ni)
+  `MVU_ASSERT(StepInRange, order_valid |-> step <= head.final_step, clk_i, rst_ni)
+  `MVU_ASSERT(CplOrderNeverFull, disp_valid_i |-> cpl_order_push_ready, clk_i, rst_ni)
+  `MVU_ASSERT(CplOrderWithinBusy, 32'(cpl_order_count) <= $countones(busy_q), clk_i, rst_ni)
+  `MVU_ASSERT(FinishedOnlyBusy, (finished_q & ~busy_q) == '0, clk_i, rst_ni)
+  `MVU_ASSERT(StepCompletesHead,
+              write_completes |-> cpl_order_valid &&
+                  (cpl_head_finished || w_req_q.slot == cpl_order_slot), clk_i, rst_ni)
+  `MVU_ASSERT(FinishedNotInSteps, order_valid |-> !finished_q[order_slot], clk_i, rst_ni)
 
 endmodule

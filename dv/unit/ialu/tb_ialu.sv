@@ -65,6 +65,8 @@ module tb_ialu;
   int                             widen_index;
   bit                             trace;
   bit                             check_last;
+  int                             empty_pct;
+  bit                             empty_behind_long;
 
   // Register state in program order (model) and as the DUT wrote it (tb_vrf)
   ialu_ref_model                  model;
@@ -108,6 +110,8 @@ module tb_ialu;
   longint                    first_dispatch_cycle;
   longint                    last_complete_cycle;
   int                        writes_seen;
+  int                        empty_run;
+  int                        empty_behind;
   bit                        failed;
 
   function automatic void fail(string reason);
@@ -284,6 +288,48 @@ module tb_ialu;
       if (widen_scalar) widen_index++;
       return in;
     end
+  endfunction
+
+  // No active element: vl 0, or vstart at or past vl for a whole-register move
+  function automatic insn_t empty_insn();
+    insn_t in;
+    forever begin
+      in = random_insn();
+      if (in.op != IALU_MVNR) in.vl = 0;
+      if (in.vstart >= in.vl) return in;
+    end
+  endfunction
+
+  // At least four groups of the source width
+  function automatic insn_t long_insn();
+    insn_t in;
+    do in = random_insn(); while (in.vl * in.sew < 4 * GroupBits || in.vstart >= in.vl);
+    return in;
+  endfunction
+
+  // A long instruction followed by one to three without an active element
+  function automatic insn_t next_insn();
+    insn_t in;
+    if (empty_behind_long) begin
+      if (empty_run > 0) begin
+        empty_run--;
+        return empty_insn();
+      end
+      empty_run = $urandom_range(3, 1);
+      return long_insn();
+    end
+    in = rate ? rate_insn() : random_insn();
+    if (chance(empty_pct)) begin
+      if (!rate) return empty_insn();
+
+      // An empty instruction keeps its destination in the scoreboard until
+      // it completes, so the rate test gives it v0 to v7, which no add uses
+      in.vl  = 0;
+      in.vd  = 0;
+      in.vs1 = 0;
+      in.vs2 = 0;
+    end
+    return in;
   endfunction
 
   // Independent LMUL 8 adds for the throughput check
@@ -544,6 +590,17 @@ module tb_ialu;
              )
              ));
     end
+    for (int t = 0; t < NUM_SLOTS; t++) begin
+      if (slot_valid[t] && slot_age[t] < slot_age[s])
+        fail($sformatf(
+             "slot %0d completed ahead of the older slot %0d: %s",
+             s,
+             t,
+             describe(
+                 slot_insn[s]
+             )
+             ));
+    end
     slot_valid[s] = 1'b0;
     slot_reserved[s] = 1'b0;
     completed++;
@@ -553,6 +610,14 @@ module tb_ialu;
 
   function automatic void accept_dispatch();
     int s = pending_slot;
+    if (pending_insn.vstart >= pending_insn.vl) begin
+      for (int t = 0; t < NUM_SLOTS; t++) begin
+        if (slot_valid[t]) begin
+          empty_behind++;
+          break;
+        end
+      end
+    end
     model.execute(pending_insn);
     exp_vrf[s] = model.vrf;
     exp_en[s] = model.touched;
@@ -630,7 +695,7 @@ module tb_ialu;
         for (int t = 0; t < NUM_SLOTS; t++) if (!slot_reserved[t]) free_slots.push_back(t);
         if (free_slots.size() > 0) begin
           pending_slot = free_slots[$urandom_range(free_slots.size()-1, 0)];
-          pending_insn = rate ? rate_insn() : random_insn();
+          pending_insn = next_insn();
           slot_reserved[pending_slot] = 1'b1;
           disp_valid <= 1'b1;
           disp.slot  <= SLOT_W'(pending_slot);
@@ -671,6 +736,8 @@ module tb_ialu;
     widen_index = 0;
     fixed_pct = 0;
     check_last = 1'b0;
+    empty_pct = 0;
+    empty_behind_long = 1'b0;
     unique case (test_name)
       "random": ;
       // Every group a slot writes ends with exactly one write marked last
@@ -726,6 +793,26 @@ module tb_ialu;
         opnd_delay_max = 0;
         rate = 1'b1;
       end
+      // Completions in order behind long instructions, with the write port
+      // held back so that they stay in flight
+      "vl0_order": begin
+        num_insns = 400;
+        fixed_pct = 40;
+        disp_pct = 100;
+        wr_pct = 40;
+        empty_behind_long = 1'b1;
+      end
+      // The same throughput with every other instruction empty
+      "vl0_rate": begin
+        num_insns = 80;
+        disp_pct = 100;
+        rq_pct = 100;
+        opnd_pct = 100;
+        wr_pct = 100;
+        opnd_delay_max = 0;
+        rate = 1'b1;
+        empty_pct = 50;
+      end
       default: begin
         $display("TEST FAILED: unknown test %s", test_name);
         $fatal(1);
@@ -752,6 +839,8 @@ module tb_ialu;
     disp_taken = 1'b0;
     opnd_taken = 1'b0;
     writes_seen = 0;
+    empty_run = 0;
+    empty_behind = 0;
     failed = 1'b0;
     foreach (slot_valid[t]) begin
       slot_valid[t] = 1'b0;
@@ -785,6 +874,13 @@ module tb_ialu;
       $display("rate: %0d group writes in %0d cycles", writes_seen, span);
       if (span * 100 > longint'(writes_seen) * 105 + 2000)
         fail($sformatf("%0d writes took %0d cycles", writes_seen, span));
+    end
+
+    // Enough empty instructions must have met an older one still in flight
+    if (empty_behind_long || empty_pct > 0) begin
+      $display("%0d empty instructions dispatched behind an older one", empty_behind);
+      if (empty_behind < num_insns / 4)
+        fail($sformatf("only %0d empty instructions met an older one", empty_behind));
     end
 
     $display("%0d instructions, %0d writes, %0d cycles", completed, writes_seen, cycle);
