@@ -57,7 +57,6 @@ module mvu_fdiv
     logic              read_a;
     logic              scalar_a;
     logic              mask_read;
-    logic              empty;
     logic [VL_W-1:0]   vl;
     logic [StepW-1:0]  final_step;
     logic [VREG_W-1:0] vd;
@@ -98,6 +97,7 @@ module mvu_fdiv
 
   uop_t   disp_uop;
   entry_t disp_entry;
+  logic   disp_empty;
   logic   disp_fire;
 
   assign disp_uop = disp_i.uop;
@@ -183,7 +183,7 @@ module mvu_fdiv
     disp_entry.scalar_a = (disp_uop.src_a == SRC_SCALAR);
     disp_entry.mask_read = !disp_uop.vm;
     disp_entry.vl = disp_uop.vl;
-    disp_entry.empty = (disp_uop.vl == '0);
+    disp_empty = (disp_uop.vl == '0);
 
     per_step = ElemCountW'(MAX_GROUP_ELEMS) >> width;
     rounded_vl = (VL_W + 1)'(disp_uop.vl) + (VL_W + 1)'(per_step - 1'b1);
@@ -226,7 +226,7 @@ module mvu_fdiv
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (1'b0),
-      .push_valid_i(disp_valid_i),
+      .push_valid_i(disp_valid_i && !disp_empty),
       .push_ready_o(order_push_ready),
       .push_data_i (disp_i.slot),
       .pop_valid_o (order_valid),
@@ -250,11 +250,9 @@ module mvu_fdiv
   logic                step_final;
   logic                rq_load;
   logic                step_issue;
-  logic                empty_retire;
   logic                rq_valid_q;
   op_req_t             rq_q;
   op_req_t             rq_d;
-  logic                write_completes;
 
   always_comb begin
     logic [ELEM_IDX_W-1:0] step_base;
@@ -268,9 +266,8 @@ module mvu_fdiv
     step_final = (step == head.final_step);
 
     rq_load = !rq_valid_q || rq_ready_i;
-    step_issue = order_valid && !head.empty && rq_load;
-    empty_retire = order_valid && head.empty && !write_completes;
-    order_pop = (step_issue && step_final) || empty_retire;
+    step_issue = order_valid && rq_load;
+    order_pop = step_issue && step_final;
 
     step_base = ELEM_IDX_W'(step) << elem_log(width);
     next_base = step_base[7:0] + (8'd1 << elem_log(width));
@@ -637,10 +634,7 @@ module mvu_fdiv
   logic    [MaxElems-1:0] w_active_q;
   logic    [         4:0] w_elem_flags_q[MaxElems];
   logic    [         4:0] flags_acc_q;
-  logic                   cpl_valid_q;
-  logic    [  SLOT_W-1:0] cpl_slot_q;
-  logic    [         4:0] cpl_fflags_q;
-  cpl_t                   cpl_q;
+  logic                   write_completes;
 
   // A step with no active element still passes, so completion follows the
   // last step in order. It is written only when it carries its group's last
@@ -681,19 +675,86 @@ module mvu_fdiv
   assign wr_valid_o = w_write_q;
   assign wr_o = w_req_q;
 
+  // Completion order
+
+  logic                             cpl_order_push_ready;
+  logic                             cpl_order_valid;
+  logic   [             SLOT_W-1:0] cpl_order_slot;
+  logic   [$clog2(NUM_SLOTS+1)-1:0] cpl_order_count;
+  logic                             cpl_head_finished;
+  logic                             cpl_next;
+  logic   [          NUM_SLOTS-1:0] finished_q;
+  logic   [          NUM_SLOTS-1:0] finished_d;
+  logic   [                    4:0] finished_fflags_q[NUM_SLOTS];
+  logic   [                    4:0] finished_fflags_d[NUM_SLOTS];
+  logic                             cpl_valid_q;
+  logic   [             SLOT_W-1:0] cpl_slot_q;
+  logic   [                    4:0] cpl_fflags_q;
+  cpl_t                             cpl_q;
+
+  // Completions leave in dispatch order from a queue of their own, as in the
+  // integer ALU. An instruction with vl 0 takes no step, so it is finished at
+  // dispatch and leaves once every older one has left. A last step that
+  // drains while an older finished slot is leaving is marked finished too and
+  // leaves after it.
+  mvu_fifo #(
+      .DEPTH (NUM_SLOTS),
+      .data_t(logic [SLOT_W-1:0])
+  ) u_cpl_order (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(disp_valid_i),
+      .push_ready_o(cpl_order_push_ready),
+      .push_data_i (disp_i.slot),
+      .pop_valid_o (cpl_order_valid),
+      .pop_ready_i (cpl_next),
+      .pop_data_o  (cpl_order_slot),
+      .count_o     (cpl_order_count)
+  );
+
+  assign cpl_head_finished = finished_q[cpl_order_slot];
+  assign cpl_next = cpl_order_valid && (cpl_head_finished || write_completes);
+
+  always_comb begin
+    finished_d = finished_q;
+    finished_fflags_d = finished_fflags_q;
+    if (cpl_next) begin
+      finished_d[cpl_order_slot] = 1'b0;
+    end
+    if (write_completes && cpl_head_finished) begin
+      finished_d[w_req_q.slot] = 1'b1;
+      finished_fflags_d[w_req_q.slot] = flags_acc_q | w_flags_q;
+    end
+    if (disp_fire && disp_empty) begin
+      finished_d[disp_i.slot] = 1'b1;
+      finished_fflags_d[disp_i.slot] = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      finished_q <= '0;
+    end else begin
+      finished_q <= finished_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    finished_fflags_q <= finished_fflags_d;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cpl_valid_q  <= 1'b0;
       cpl_slot_q   <= '0;
       cpl_fflags_q <= '0;
     end else begin
-      cpl_valid_q <= write_completes || empty_retire;
-      if (write_completes) begin
-        cpl_slot_q   <= w_req_q.slot;
-        cpl_fflags_q <= flags_acc_q | w_flags_q;
-      end else if (empty_retire) begin
-        cpl_slot_q   <= order_slot;
-        cpl_fflags_q <= '0;
+      cpl_valid_q <= cpl_next;
+      if (cpl_next) begin
+        cpl_slot_q   <= cpl_order_slot;
+        cpl_fflags_q <= cpl_head_finished ? finished_fflags_q[cpl_order_slot] :
+            (flags_acc_q | w_flags_q);
       end
     end
   end
@@ -755,7 +816,7 @@ module mvu_fdiv
   `MVU_ASSERT(DispSourceWidth, disp_valid_i |-> disp_uop.eew_b == disp_entry.eew_b, clk_i, rst_ni)
   `MVU_ASSERT(
       DispStepsFit,
-      disp_valid_i && !disp_entry.empty |-> disp_entry.final_step < StepW'(GROUPS_PER_REG * 8),
+      disp_valid_i && !disp_empty |-> disp_entry.final_step < StepW'(GROUPS_PER_REG * 8),
       clk_i, rst_ni)
 
   `MVU_ASSERT_STABLE(RqStable, rq_valid_o, rq_ready_i, rq_o, clk_i, rst_ni)
@@ -769,7 +830,14 @@ module mvu_fdiv
   `MVU_ASSERT(WriteOnValidStep, w_write_q |-> w_valid_q, clk_i, rst_ni)
   `MVU_ASSERT(OrderNeverFull, disp_valid_i |-> order_push_ready, clk_i, rst_ni)
   `MVU_ASSERT(WriteHasEnables, wr_valid_o |-> wr_o.be != '0 || wr_o.last, clk_i, rst_ni)
-  `MVU_ASSERT(StepInRange, order_valid && !head.empty |-> step <= head.final_step, clk_i, rst_ni)
+  `MVU_ASSERT(StepInRange, order_valid |-> step <= head.final_step, clk_i, rst_ni)
+  `MVU_ASSERT(CplOrderNeverFull, disp_valid_i |-> cpl_order_push_ready, clk_i, rst_ni)
+  `MVU_ASSERT(CplOrderWithinBusy, 32'(cpl_order_count) <= $countones(busy_q), clk_i, rst_ni)
+  `MVU_ASSERT(FinishedOnlyBusy, (finished_q & ~busy_q) == '0, clk_i, rst_ni)
+  `MVU_ASSERT(StepCompletesHead,
+              write_completes |-> cpl_order_valid &&
+                  (cpl_head_finished || w_req_q.slot == cpl_order_slot), clk_i, rst_ni)
+  `MVU_ASSERT(FinishedNotInSteps, order_valid |-> !finished_q[order_slot], clk_i, rst_ni)
   `MVU_ASSERT(IterOnlyWhenDiv, iter_started_q |-> s0_valid_q && s0_is_div, clk_i, rst_ni)
 
 endmodule

@@ -120,6 +120,10 @@ module tb_fdiv;
   bit                    group_last       [NUM_SLOTS][int];
   bit                    check_last;
   int                    slot_step        [NUM_SLOTS];
+  longint                slot_age         [NUM_SLOTS];
+  bit                    empty_behind_long;
+  int                    empty_run;
+  int                    empty_behind;
 
   // Register file side
   op_req_t               req_queue        [        $];
@@ -227,8 +231,10 @@ module tb_fdiv;
       vec.result = result;
       vec.flags = flags[4:0];
       vec.line = line_no;
-      // The rate test measures the pipelined ops only
+      // The rate test measures the pipelined ops only, and the order test
+      // puts divides and square roots ahead of its empty instructions
       if (test_name == "rate" && op inside {"div", "sqrt"}) continue;
+      if (test_name == "vl0_order" && !(op inside {"div", "sqrt"})) continue;
       if (op inside {"i2f", "u2f"}) begin
         vec.special = int_special(a, src_w);
       end else begin
@@ -405,10 +411,18 @@ module tb_fdiv;
     if (in.lmul_log < 0 && in.sew > 8 * (1 << (3 + in.lmul_log))) in.lmul_log = 0;
     vlmax = in.lmul_log >= 0 ? (VLEN / in.sew) << in.lmul_log : (VLEN / in.sew) >> -in.lmul_log;
     in.vl = chance(3) ? 0 : (chance(50) ? vlmax : $urandom_range(vlmax, 1));
-    if (test_name == "rate") begin
+    if (test_name == "rate" || (empty_behind_long && empty_run == 0)) begin
       in.lmul_log = lmul_max;
       vlmax = (VLEN / in.sew) << in.lmul_log;
       in.vl = vlmax;
+    end
+    if (empty_behind_long) begin
+      if (empty_run > 0) begin
+        in.vl = 0;
+        empty_run--;
+      end else begin
+        empty_run = $urandom_range(3, 1);
+      end
     end
     in.vm = !chance(mask_pct);
 
@@ -608,6 +622,15 @@ module tb_fdiv;
 
       // Dispatch
       if (disp_valid && disp_ready) begin
+        if (pending.vl == 0) begin
+          for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+            if (slot_busy[slot]) begin
+              empty_behind++;
+              break;
+            end
+          end
+        end
+        slot_age[pending_slot] = dispatched;
         slot_busy[pending_slot] = 1'b1;
         slot_insn[pending_slot] = pending;
         slot_step[pending_slot] = 0;
@@ -738,6 +761,12 @@ module tb_fdiv;
               slot_insn[cpl.slot].vl) begin
             note_failure("completion before every step left the write stage");
           end
+          for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+            if (slot_busy[slot] && slot_age[slot] < slot_age[cpl.slot]) begin
+              note_failure($sformatf("slot %0d completed ahead of the older slot %0d", cpl.slot,
+                                     slot));
+            end
+          end
           check_insn(int'(cpl.slot), cpl.fflags);
           foreach (group_last[cpl.slot][group]) begin
             if (check_last && !group_last[cpl.slot][group]) begin
@@ -773,8 +802,17 @@ module tb_fdiv;
     vf_pct = 20;
     mask_pct = 40;
     check_last = 1'b0;
+    empty_behind_long = 1'b0;
+    empty_run = 0;
+    empty_behind = 0;
     unique case (test_name)
       "vectors": ;
+      // Completions in order behind long divides and square roots
+      "vl0_order": begin
+        disp_pct = 100;
+        max_inflight = NUM_SLOTS;
+        empty_behind_long = 1'b1;
+      end
       // Every group a slot writes ends with exactly one write marked last
       "write_last": check_last = 1'b1;
       "stall": begin
@@ -842,6 +880,12 @@ module tb_fdiv;
     if (failure == "" && checked_sets == 0) note_failure("no set was checked");
     if (failure == "" && special_sets * 100 < SpecialPercent * checked_sets) begin
       note_failure($sformatf("only %0d of %0d sets special", special_sets, checked_sets));
+    end
+    if (empty_behind_long) begin
+      $display("%0d empty instructions dispatched behind an older one", empty_behind);
+      if (failure == "" && empty_behind < 20) begin
+        note_failure($sformatf("only %0d empty instructions met an older one", empty_behind));
+      end
     end
     if (failure == "" && test_name == "rate" && opnd_beats > 0) begin
       rate_percent = opnd_beats * 100 / int'(last_opnd_cycle - first_opnd_cycle + 1);
