@@ -342,8 +342,15 @@ Each line is a known gap of this build and its reason.
   specification does not give.
 - A load may wait longer than it needs behind completed stores, because
   completed stores are kept as two byte spans.
-- An instruction with vl 0 can complete in the ALU and the FP divide unit
-  before older instructions of the same unit.
+- An instruction with vl 0 completes in order in the ALU and the FP divide
+  unit, but it still holds its destination groups in the sequencer's
+  scoreboard until then. A later reader or writer of those groups therefore
+  waits for every older instruction of that unit, where it could chain
+  group by group without the empty instruction in between.
+- `mvu_imul` and `mvu_fma` still retire a vl 0 instruction as soon as it
+  reaches the head of their order queue, so it can complete ahead of older
+  instructions still in their pipelines. Their unit tests do not check the
+  order of completions.
 - The protocol models take a TLB request in the step that raises it. The
   specification allows a flushed pre-pass to withdraw its request, which the
   RTL never does and the models do not cover. The models give each program at
