@@ -632,7 +632,7 @@ module mvu_fdiv
   wr_req_t                w_req_q;
   logic    [         4:0] w_flags_q;
   logic    [MaxElems-1:0] w_active_q;
-  logic    [         4:0] w_elem_flags_q[MaxElems];
+  logic    [         4:0] w_elem_flags_q  [MaxElems];
   logic    [         4:0] flags_acc_q;
   logic                   write_completes;
 
@@ -677,20 +677,20 @@ module mvu_fdiv
 
   // Completion order
 
-  logic                             cpl_order_push_ready;
-  logic                             cpl_order_valid;
-  logic   [             SLOT_W-1:0] cpl_order_slot;
-  logic   [$clog2(NUM_SLOTS+1)-1:0] cpl_order_count;
-  logic                             cpl_head_finished;
-  logic                             cpl_next;
-  logic   [          NUM_SLOTS-1:0] finished_q;
-  logic   [          NUM_SLOTS-1:0] finished_d;
-  logic   [                    4:0] finished_fflags_q[NUM_SLOTS];
-  logic   [                    4:0] finished_fflags_d[NUM_SLOTS];
-  logic                             cpl_valid_q;
-  logic   [             SLOT_W-1:0] cpl_slot_q;
-  logic   [                    4:0] cpl_fflags_q;
-  cpl_t                             cpl_q;
+  logic                           cpl_order_push_ready;
+  logic                           cpl_order_valid;
+  logic [             SLOT_W-1:0] cpl_order_slot;
+  logic [$clog2(NUM_SLOTS+1)-1:0] cpl_order_count;
+  logic                           cpl_head_finished;
+  logic                           cpl_next;
+  logic [          NUM_SLOTS-1:0] finished_q;
+  logic [          NUM_SLOTS-1:0] finished_d;
+  logic [                    4:0] finished_fflags_q    [NUM_SLOTS];
+  logic [                    4:0] finished_fflags_d    [NUM_SLOTS];
+  logic                           cpl_valid_q;
+  logic [             SLOT_W-1:0] cpl_slot_q;
+  logic [                    4:0] cpl_fflags_q;
+  cpl_t                           cpl_q;
 
   // Completions leave in dispatch order from a queue of their own, as in the
   // integer ALU. An instruction with vl 0 takes no step, so it is finished at
@@ -752,7 +752,7 @@ module mvu_fdiv
     end else begin
       cpl_valid_q <= cpl_next;
       if (cpl_next) begin
-        cpl_slot_q   <= cpl_order_slot;
+        cpl_slot_q <= cpl_order_slot;
         cpl_fflags_q <= cpl_head_finished ? finished_fflags_q[cpl_order_slot] :
             (flags_acc_q | w_flags_q);
       end
@@ -814,10 +814,9 @@ module mvu_fdiv
   `MVU_ASSERT(DispNoVstart, disp_valid_i |-> disp_uop.vstart == '0, clk_i, rst_ni)
   `MVU_ASSERT(DispFpWidth, disp_valid_i |-> disp_entry.cfg.width != SEW_8, clk_i, rst_ni)
   `MVU_ASSERT(DispSourceWidth, disp_valid_i |-> disp_uop.eew_b == disp_entry.eew_b, clk_i, rst_ni)
-  `MVU_ASSERT(
-      DispStepsFit,
-      disp_valid_i && !disp_empty |-> disp_entry.final_step < StepW'(GROUPS_PER_REG * 8),
-      clk_i, rst_ni)
+  `MVU_ASSERT(DispStepsFit,
+              disp_valid_i && !disp_empty |-> disp_entry.final_step < StepW'(GROUPS_PER_REG * 8),
+              clk_i, rst_ni)
 
   `MVU_ASSERT_STABLE(RqStable, rq_valid_o, rq_ready_i, rq_o, clk_i, rst_ni)
   `MVU_ASSERT_STABLE(WrStable, wr_valid_o, wr_ready_i, wr_o, clk_i, rst_ni)
@@ -834,10 +833,14 @@ module mvu_fdiv
   `MVU_ASSERT(CplOrderNeverFull, disp_valid_i |-> cpl_order_push_ready, clk_i, rst_ni)
   `MVU_ASSERT(CplOrderWithinBusy, 32'(cpl_order_count) <= $countones(busy_q), clk_i, rst_ni)
   `MVU_ASSERT(FinishedOnlyBusy, (finished_q & ~busy_q) == '0, clk_i, rst_ni)
-  `MVU_ASSERT(StepCompletesHead,
-              write_completes |-> cpl_order_valid &&
-                  (cpl_head_finished || w_req_q.slot == cpl_order_slot), clk_i, rst_ni)
+  `MVU_ASSERT(
+      StepCompletesHead,
+      write_completes |-> cpl_order_valid && (cpl_head_finished || w_req_q.slot == cpl_order_slot),
+      clk_i, rst_ni)
   `MVU_ASSERT(FinishedNotInSteps, order_valid |-> !finished_q[order_slot], clk_i, rst_ni)
+  `MVU_COVER(EmptyWaitsForOlder, cpl_order_valid && !cpl_head_finished && finished_q != '0, clk_i,
+             rst_ni)
+  `MVU_COVER(StepWaitsForEmpty, write_completes && cpl_head_finished, clk_i, rst_ni)
   `MVU_ASSERT(IterOnlyWhenDiv, iter_started_q |-> s0_valid_q && s0_is_div, clk_i, rst_ni)
 
 endmodule

@@ -640,19 +640,19 @@ module mvu_ialu
 
   // Completion order
 
-  logic                             cpl_order_push_ready;
-  logic                             cpl_order_valid;
-  logic   [             SLOT_W-1:0] cpl_order_slot;
-  logic   [$clog2(NUM_SLOTS+1)-1:0] cpl_order_count;
-  logic                             cpl_head_finished;
-  logic                             cpl_next;
-  logic   [          NUM_SLOTS-1:0] finished_q;
-  logic   [          NUM_SLOTS-1:0] finished_d;
-  logic   [          NUM_SLOTS-1:0] finished_vxsat_q;
-  logic   [          NUM_SLOTS-1:0] finished_vxsat_d;
-  logic                             cpl_valid_q;
-  logic   [             SLOT_W-1:0] cpl_slot_q;
-  logic                             cpl_vxsat_q;
+  logic                           cpl_order_push_ready;
+  logic                           cpl_order_valid;
+  logic [             SLOT_W-1:0] cpl_order_slot;
+  logic [$clog2(NUM_SLOTS+1)-1:0] cpl_order_count;
+  logic                           cpl_head_finished;
+  logic                           cpl_next;
+  logic [          NUM_SLOTS-1:0] finished_q;
+  logic [          NUM_SLOTS-1:0] finished_d;
+  logic [          NUM_SLOTS-1:0] finished_vxsat_q;
+  logic [          NUM_SLOTS-1:0] finished_vxsat_d;
+  logic                           cpl_valid_q;
+  logic [             SLOT_W-1:0] cpl_slot_q;
+  logic                           cpl_vxsat_q;
 
   // Completions leave in dispatch order from a queue of their own. An
   // instruction with no active element takes no step, so it is finished at
@@ -714,7 +714,7 @@ module mvu_ialu
     end else begin
       cpl_valid_q <= cpl_next;
       if (cpl_next) begin
-        cpl_slot_q  <= cpl_order_slot;
+        cpl_slot_q <= cpl_order_slot;
         cpl_vxsat_q <= cpl_head_finished ? finished_vxsat_q[cpl_order_slot] :
             (sat_run_q || w_sat_q);
       end
@@ -769,10 +769,9 @@ module mvu_ialu
               disp_valid_i && disp_entry.op != IALU_MVNR |-> disp_uop.vstart == '0, clk_i, rst_ni)
   `MVU_ASSERT(DispSourceWidth, disp_valid_i |-> 2'(disp_entry.width) >= 2'(disp_entry.eew_b),
               clk_i, rst_ni)
-  `MVU_ASSERT(
-      DispStepsFit,
-      disp_valid_i && !disp_empty |-> disp_entry.final_step < StepW'(GROUPS_PER_REG * 8),
-      clk_i, rst_ni)
+  `MVU_ASSERT(DispStepsFit,
+              disp_valid_i && !disp_empty |-> disp_entry.final_step < StepW'(GROUPS_PER_REG * 8),
+              clk_i, rst_ni)
   `MVU_ASSERT(DispVectorWidthAgrees,
               disp_valid_i && disp_entry.read_a |-> disp_uop.eew_a == disp_entry.eew_a, clk_i,
               rst_ni)
@@ -792,9 +791,13 @@ module mvu_ialu
   `MVU_ASSERT(CplOrderNeverFull, disp_valid_i |-> cpl_order_push_ready, clk_i, rst_ni)
   `MVU_ASSERT(CplOrderWithinBusy, 32'(cpl_order_count) <= $countones(busy_q), clk_i, rst_ni)
   `MVU_ASSERT(FinishedOnlyBusy, (finished_q & ~busy_q) == '0, clk_i, rst_ni)
-  `MVU_ASSERT(StepCompletesHead,
-              write_completes |-> cpl_order_valid &&
-                  (cpl_head_finished || w_req_q.slot == cpl_order_slot), clk_i, rst_ni)
+  `MVU_ASSERT(
+      StepCompletesHead,
+      write_completes |-> cpl_order_valid && (cpl_head_finished || w_req_q.slot == cpl_order_slot),
+      clk_i, rst_ni)
   `MVU_ASSERT(FinishedNotInSteps, order_valid |-> !finished_q[order_slot], clk_i, rst_ni)
+  `MVU_COVER(EmptyWaitsForOlder, cpl_order_valid && !cpl_head_finished && finished_q != '0, clk_i,
+             rst_ni)
+  `MVU_COVER(StepWaitsForEmpty, write_completes && cpl_head_finished, clk_i, rst_ni)
 
 endmodule

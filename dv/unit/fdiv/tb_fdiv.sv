@@ -121,7 +121,7 @@ module tb_fdiv;
   bit                    check_last;
   int                    slot_step        [NUM_SLOTS];
   longint                slot_age         [NUM_SLOTS];
-  bit                    empty_behind_long;
+  bit                    empty_pattern;
   int                    empty_run;
   int                    empty_behind;
 
@@ -411,12 +411,12 @@ module tb_fdiv;
     if (in.lmul_log < 0 && in.sew > 8 * (1 << (3 + in.lmul_log))) in.lmul_log = 0;
     vlmax = in.lmul_log >= 0 ? (VLEN / in.sew) << in.lmul_log : (VLEN / in.sew) >> -in.lmul_log;
     in.vl = chance(3) ? 0 : (chance(50) ? vlmax : $urandom_range(vlmax, 1));
-    if (test_name == "rate" || (empty_behind_long && empty_run == 0)) begin
+    if (test_name == "rate" || (empty_pattern && empty_run == 0)) begin
       in.lmul_log = lmul_max;
       vlmax = (VLEN / in.sew) << in.lmul_log;
       in.vl = vlmax;
     end
-    if (empty_behind_long) begin
+    if (empty_pattern) begin
       if (empty_run > 0) begin
         in.vl = 0;
         empty_run--;
@@ -763,8 +763,8 @@ module tb_fdiv;
           end
           for (int slot = 0; slot < NUM_SLOTS; slot++) begin
             if (slot_busy[slot] && slot_age[slot] < slot_age[cpl.slot]) begin
-              note_failure($sformatf("slot %0d completed ahead of the older slot %0d", cpl.slot,
-                                     slot));
+              note_failure($sformatf(
+                           "slot %0d completed ahead of the older slot %0d", cpl.slot, slot));
             end
           end
           check_insn(int'(cpl.slot), cpl.fflags);
@@ -802,7 +802,7 @@ module tb_fdiv;
     vf_pct = 20;
     mask_pct = 40;
     check_last = 1'b0;
-    empty_behind_long = 1'b0;
+    empty_pattern = 1'b0;
     empty_run = 0;
     empty_behind = 0;
     unique case (test_name)
@@ -811,7 +811,7 @@ module tb_fdiv;
       "vl0_order": begin
         disp_pct = 100;
         max_inflight = NUM_SLOTS;
-        empty_behind_long = 1'b1;
+        empty_pattern = 1'b1;
       end
       // Every group a slot writes ends with exactly one write marked last
       "write_last": check_last = 1'b1;
@@ -881,7 +881,7 @@ module tb_fdiv;
     if (failure == "" && special_sets * 100 < SpecialPercent * checked_sets) begin
       note_failure($sformatf("only %0d of %0d sets special", special_sets, checked_sets));
     end
-    if (empty_behind_long) begin
+    if (empty_pattern) begin
       $display("%0d empty instructions dispatched behind an older one", empty_behind);
       if (failure == "" && empty_behind < 20) begin
         note_failure($sformatf("only %0d empty instructions met an older one", empty_behind));

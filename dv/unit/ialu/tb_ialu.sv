@@ -66,7 +66,7 @@ module tb_ialu;
   bit                             trace;
   bit                             check_last;
   int                             empty_pct;
-  bit                             empty_behind_long;
+  bit                             empty_pattern;
 
   // Register state in program order (model) and as the DUT wrote it (tb_vrf)
   ialu_ref_model                  model;
@@ -310,7 +310,7 @@ module tb_ialu;
   // A long instruction followed by one to three without an active element
   function automatic insn_t next_insn();
     insn_t in;
-    if (empty_behind_long) begin
+    if (empty_pattern) begin
       if (empty_run > 0) begin
         empty_run--;
         return empty_insn();
@@ -593,13 +593,7 @@ module tb_ialu;
     for (int t = 0; t < NUM_SLOTS; t++) begin
       if (slot_valid[t] && slot_age[t] < slot_age[s])
         fail($sformatf(
-             "slot %0d completed ahead of the older slot %0d: %s",
-             s,
-             t,
-             describe(
-                 slot_insn[s]
-             )
-             ));
+             "slot %0d completed ahead of the older slot %0d: %s", s, t, describe(slot_insn[s])));
     end
     slot_valid[s] = 1'b0;
     slot_reserved[s] = 1'b0;
@@ -737,7 +731,7 @@ module tb_ialu;
     fixed_pct = 0;
     check_last = 1'b0;
     empty_pct = 0;
-    empty_behind_long = 1'b0;
+    empty_pattern = 1'b0;
     unique case (test_name)
       "random": ;
       // Every group a slot writes ends with exactly one write marked last
@@ -800,9 +794,9 @@ module tb_ialu;
         fixed_pct = 40;
         disp_pct = 100;
         wr_pct = 40;
-        empty_behind_long = 1'b1;
+        empty_pattern = 1'b1;
       end
-      // The same throughput with every other instruction empty
+      // The same throughput with half of the adds empty
       "vl0_rate": begin
         num_insns = 80;
         disp_pct = 100;
@@ -877,7 +871,7 @@ module tb_ialu;
     end
 
     // Enough empty instructions must have met an older one still in flight
-    if (empty_behind_long || empty_pct > 0) begin
+    if (empty_pattern || empty_pct > 0) begin
       $display("%0d empty instructions dispatched behind an older one", empty_behind);
       if (empty_behind < num_insns / 4)
         fail($sformatf("only %0d empty instructions met an older one", empty_behind));
