@@ -153,6 +153,15 @@ speed were measured on this build's RTL. The FP divide unit's and the reduction
 adder's acceptance runs were made on the previous build, whose RTL of those
 units is the same.
 
+The in-order completion of vl 0 instructions in `mvu_ialu` and `mvu_fdiv`
+and the removal of the unused `wr_credit` output of `mvu_vrf` came after
+these runs and change no datapath. The coverage, mutant and CI rows above
+and the synthesis rows of those three units below were not measured again
+on them, and of the formal tasks only the four of the register file's
+arbiters were run again, all passing. The four new cover properties of the
+ALU and the FP divide unit were reached in a partial coverage run of
+`unit/ialu vl0_order 1`, `unit/ialu random 1` and `unit/fdiv vectors 2`.
+
 ### Area and timing
 
 Synthesis of each unit alone at 400 MHz (2.5 ns) at the slow corner, from
