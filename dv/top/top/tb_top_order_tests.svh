@@ -1,0 +1,355 @@
+// In-order completion of vl 0 instructions behind long work, and design
+// review cases with the units the review names, reached from run_order_test
+
+  // Acceptance cycle of each program item
+  longint order_accepted[int];
+
+  always @(negedge clk)
+    if (env != null && rst_n && issue_valid && issue_ready && !kill)
+      order_accepted[u_core.issue_index_q] = env.cycle;
+
+  // FP64 values that raise a known flag in a divide or an add
+  localparam bit [63:0] F64_ONE = 64'h3ff0_0000_0000_0000;
+  localparam bit [63:0] F64_HALF = 64'h3fe0_0000_0000_0000;
+  localparam bit [63:0] F64_THREE = 64'h4008_0000_0000_0000;
+  localparam bit [63:0] F64_MAX = 64'h7fef_ffff_ffff_ffff;
+  localparam bit [63:0] F64_MIN_NORMAL = 64'h0010_0000_0000_0000;
+  localparam bit [63:0] F64_SNAN = 64'h7ff0_0000_0000_0001;
+
+  // One register group of FP values at SEW, loaded whole
+  function automatic void order_fp_group(int vreg, int sew, fp_mix_e mix);
+    /*verilator no_inline_task*/
+    bit [63:0] base = fp_alloc(8 * VLENB);
+    for (int e = 0; e < 8 * VLENB * 8 / sew; e++) begin
+      bit [63:0] value = fp_value(sew, mix);
+      for (int b = 0; b < sew / 8; b++)
+        env.poke(env.phys(base + 64'(e * sew / 8 + b)), value[8*b+:8]);
+    end
+    env.add(vl_whole(8, 64, vreg, base));
+  endfunction
+
+  // Operands of vfdiv.vv v8, v16, v24 at e64 m8. The last group of the
+  // divide raises DZ, NV, OF and UF, and elements 0 and 1 make an add of the
+  // same registers raise NV and OF, so a vl 0 instruction on them that
+  // computes anything shows in its flags.
+  function automatic void order_fp_operands();
+    /*verilator no_inline_task*/
+    bit [63:0] dividend[64];
+    bit [63:0] divisor[64];
+    bit [63:0] base;
+
+    foreach (dividend[e]) begin
+      dividend[e] = fp_ordinary(64);
+      divisor[e] = fp_ordinary(64);
+    end
+    dividend[0] = F64_SNAN;
+    divisor[0] = F64_ONE;
+    dividend[1] = F64_MAX;
+    divisor[1] = F64_MAX;
+    dividend[60] = F64_ONE;
+    divisor[60] = 64'd0;
+    dividend[61] = 64'd0;
+    divisor[61] = 64'd0;
+    dividend[62] = F64_MAX;
+    divisor[62] = F64_HALF;
+    dividend[63] = F64_MIN_NORMAL;
+    divisor[63] = F64_THREE;
+
+    base = fp_alloc(2 * 8 * VLENB);
+    for (int e = 0; e < 64; e++)
+      for (int b = 0; b < 8; b++) begin
+        env.poke(env.phys(base + 64'(8 * e + b)), dividend[e][8*b+:8]);
+        env.poke(env.phys(base + 64'(8 * VLENB + 8 * e + b)), divisor[e][8*b+:8]);
+      end
+    env.add(vl_whole(8, 64, 16, base));
+    env.add(vl_whole(8, 64, 24, base + 64'(8 * VLENB)));
+  endfunction
+
+  // The younger item must have been accepted before the older one responded,
+  // or the round never had both in flight
+  function automatic void order_overlap(int older, int younger);
+    /*verilator no_inline_task*/
+    if (!order_accepted.exists(younger) || !env.resp_cycle.exists(older))
+      env.fail($sformatf("item %0d or %0d never ran", older, younger));
+    else if (order_accepted[younger] >= env.resp_cycle[older])
+      env.fail($sformatf("%s accepted at cycle %0d, after %s responded at cycle %0d",
+                         env.prog[younger].text, order_accepted[younger], env.prog[older].text,
+                         env.resp_cycle[older]));
+  endfunction
+
+  // Both consumers of v8 at vl 64, then a compare of every register and of
+  // memory with the model
+  function automatic void order_consumers(bit [63:0] store_base);
+    /*verilator no_inline_task*/
+    set_config(64, 64, 3);
+    env.add(vstore(64, 8, store_base));
+    env.add(op_vv("vadd", F6_VADD, 16, 8, 24));
+    env.add_final_dump();
+  endfunction
+
+  // Long FP divide, then vl 0 work in the FMA (cross) or in the FP divide
+  // unit itself (same), then the consumers
+  task automatic test_vl0_order_fp(bit same_unit);
+    /*verilator no_inline_task*/
+    prologue();
+    fp_areas_reset();
+    for (int round = 0; round < 4; round++) begin
+      bit [2:0] frm = 3'(env.rng.range(0, 4));
+      bit       vm = round % 2 == 0;
+      int       long_index;
+      int       short_index;
+
+      order_fp_operands();
+      set_config(64, 64, 3);
+      long_index = env.prog.size();
+      env.add(fp_named_vv("vfdiv", 8, 16, 24, 1'b1, frm));
+      set_config(0, 64, 3);
+      short_index = env.prog.size();
+      if (same_unit) begin
+        env.add(fp_named_vv("vfsqrt.v", 8, 16, 0, vm, frm));
+        env.add(fp_named_vv("vfdiv", 8, 16, 24, !vm, frm));
+      end else begin
+        env.add(fp_named_vv("vfadd", 8, 16, 24, vm, frm));
+        env.add(fp_named_vv("vfmacc", 8, 16, 24, !vm, frm));
+      end
+
+      // A reader of v8 in the unit of the vl 0 instructions
+      if (round >= 2) begin
+        set_config(64, 64, 3);
+        if (same_unit) env.add(fp_named_vv("vfsgnjn", 0, 8, 8, 1'b1, frm));
+        else env.add(fp_named_vv("vfmul", 0, 8, 16, 1'b1, frm));
+      end
+      order_consumers(VA_DATA + 64'h4000 + 64'(round * 8 * VLENB));
+      run_program();
+      order_overlap(long_index, short_index);
+      order_overlap(long_index, short_index + 1);
+    end
+    finish();
+  endtask
+
+  // A stream of LMUL 8 ALU work whose head waits for a slow load, then
+  // vadd.vv and vsadd.vv with vl 0 in the same unit, then the consumers.
+  // The stream saturates, so vxsat of each retire is checked as well.
+  task automatic test_vl0_order_ialu();
+    /*verilator no_inline_task*/
+    prologue();
+    env.mem_lat_min = 150;
+    env.mem_lat_max = 200;
+    for (int round = 0; round < 4; round++) begin
+      bit vm = round % 2 == 0;
+      int last_index;
+      int short_index;
+
+      set_config(64, 64, 3);
+      env.add(vload(64, 16, VA_DATA + 64'h1000 + 64'(round * 8 * VLENB)));
+      env.add(op_vv("vsadd", F6_VSADD, 8, 16, 24));
+      env.add(op_vv("vadd", F6_VADD, 8, 8, 16));
+      env.add(op_vv("vsadd", F6_VSADD, 8, 8, 24));
+      if (round >= 2) env.add(op_vv("vxor", F6_VXOR, 0, 24, 16));
+      last_index = env.prog.size();
+      env.add(op_vv("vsub", F6_VSUB, 8, 8, 24));
+      set_config(0, 64, 3);
+      short_index = env.prog.size();
+      env.add(op_vv("vadd", F6_VADD, 8, 8, 16, vm));
+      env.add(op_vv("vsadd", F6_VSADD, 8, 16, 24, !vm));
+      order_consumers(VA_DATA + 64'h4000 + 64'(round * 8 * VLENB));
+      run_program();
+      order_overlap(last_index, short_index);
+      order_overlap(last_index, short_index + 1);
+    end
+    finish();
+  endtask
+
+  // Memory instructions with vstart at or above vl behind the long divide,
+  // mask-undisturbed. They name an unmapped page, so any access traps. An
+  // arithmetic instruction with vstart not zero is illegal, and its trap
+  // must come behind the divide's retire.
+  task automatic test_vl0_order_vstart();
+    /*verilator no_inline_task*/
+    bit [63:0] hole = VA_HOLE + 64'h40;
+    int        long_index;
+    int        short_index;
+    prologue();
+    fp_areas_reset();
+    for (int round = 0; round < 2; round++) begin
+      bit [2:0] frm = 3'(env.rng.range(0, 4));
+
+      order_fp_operands();
+      set_config(64, 64, 3);
+      long_index = env.prog.size();
+      env.add(fp_named_vv("vfdiv", 8, 16, 24, 1'b1, frm));
+      set_config(4, 64, 3);
+      env.add(csrwi(CSR_VSTART, 5'd4));
+      short_index = env.prog.size();
+      env.add(vload(64, 8, hole, 1'b0));
+      env.add(csrwi(CSR_VSTART, 5'd9));
+      env.add(vload(64, 8, hole, round == 0));
+      env.add(csrwi(CSR_VSTART, 5'd4));
+      env.add(vstore(64, 8, hole, 1'b0));
+      env.add(csrwi(CSR_VSTART, 5'd31));
+      env.add(vstore(64, 8, hole, round == 1));
+      env.add(csrr(CSR_VSTART));
+      set_config(0, 64, 3);
+      env.add(vload(64, 8, hole, 1'b0));
+      order_consumers(VA_DATA + 64'h4000 + 64'(round * 8 * VLENB));
+      run_program();
+      order_overlap(long_index, short_index);
+      order_overlap(long_index, short_index + 6);
+      order_overlap(long_index, short_index + 9);
+    end
+
+    // The illegal instruction stops decode, so it comes last
+    order_fp_operands();
+    set_config(64, 64, 3);
+    long_index = env.prog.size();
+    env.add(fp_named_vv("vfdiv", 8, 16, 24));
+    set_config(4, 64, 3);
+    env.add(csrwi(CSR_VSTART, 5'd4));
+    short_index = env.prog.size();
+    env.add(fp_named_vv("vfadd", 8, 16, 24, 1'b0));
+    env.add(csrr(CSR_VSTART));
+    order_consumers(VA_DATA + 64'h6000);
+    run_program();
+    order_overlap(long_index, short_index);
+    if (env.illegal_traps != 1)
+      env.fail($sformatf("%0d illegal instruction traps, expected 1", env.illegal_traps));
+    finish();
+  endtask
+
+  // R1 with the FMA: vfmacc.vf v8, f0, v16, vfadd.vv v24, v8, v9,
+  // vfmacc.vf v8, f1, v17, vse.v v8 at LMUL 1. In every other round the
+  // first vfmacc waits for a slow load of v16.
+  task automatic test_r1_fma();
+    /*verilator no_inline_task*/
+    prologue();
+    fp_areas_reset();
+    env.mem_lat_min = 100;
+    env.mem_lat_max = 200;
+    for (int round = 0; round < 6; round++) begin
+      int sew = round < 2 ? 64 : round < 4 ? 32 : 16;
+      set_config(vlmax(sew, 0), sew, 0);
+      if (round % 2 == 0) begin
+        order_fp_group(8, sew, FP_TAME);
+        order_fp_group(16, sew, FP_TAME);
+      end
+      env.add(fp_named_vf("vfmacc", 8, 16, fp_scalar_of(sew, FP_TAME)));
+      env.add(fp_named_vv("vfadd", 24, 8, 9));
+      env.add(fp_named_vf("vfmacc", 8, 17, fp_scalar_of(sew, FP_TAME)));
+      env.add(vstore(sew, 8, VA_DATA + 64'h2000 + 64'(round * VLENB)));
+      env.add_final_dump();
+      run_program();
+    end
+    finish();
+  endtask
+
+  // R2 with the FP divide: vfdiv.vv v8 at e64 m8, a write of v8 at vl 4 in
+  // the ALU, the FMA or the FP divide unit, then vse64.v v8 at vl 64
+  task automatic test_r2_fdiv();
+    /*verilator no_inline_task*/
+    prologue();
+    fp_areas_reset();
+    for (int round = 0; round < 4; round++) begin
+      int long_index;
+      order_fp_operands();
+      set_config(64, 64, 3);
+      long_index = env.prog.size();
+      env.add(fp_named_vv("vfdiv", 8, 16, 24));
+      set_config(4, 64, 3);
+      case (round)
+        0: env.add(op_vi("vadd", F6_VADD, 8, 8, 5'd1));
+        1: env.add(fp_named_vv("vfadd", 8, 16, 24));
+        2: env.add(fp_named_vv("vfsgnj", 8, 16, 24));
+        default: env.add(op_vi("vadd", F6_VADD, 8, 8, 5'd1, 1'b0));
+      endcase
+      set_config(64, 64, 3);
+      env.add(vstore(64, 8, VA_DATA + 64'h4000 + 64'(round * 8 * VLENB)));
+      env.add_final_dump();
+      run_program();
+      order_overlap(long_index, long_index + 2);
+    end
+    finish();
+  endtask
+
+  // R4 (a) with FP units: a masked vfadd.vv v8, v8, v16, v0.t at LMUL 8
+  // behind a slow load of v16, then vmflt.vf v0, which must wait for the
+  // vfadd's last mask read
+  task automatic test_r4_fp();
+    /*verilator no_inline_task*/
+    int sews[3] = '{64, 32, 16};
+    prologue();
+    fp_areas_reset();
+    env.mem_lat_min = 100;
+    env.mem_lat_max = 200;
+    foreach (sews[s]) begin
+      int sew = sews[s];
+      set_config(vlmax(sew, 3), sew, 3);
+      order_fp_group(8, sew, FP_TAME);
+      order_fp_group(24, sew, FP_TAME);
+      env.add(fp_named_vf("vmfgt", 0, 24, fp_scalar_of(sew, FP_TAME)));
+      order_fp_group(16, sew, FP_MIX);
+      env.add(fp_named_vv("vfadd", 8, 8, 16, 1'b0));
+      env.add(fp_named_vf("vmflt", 0, 24, fp_scalar_of(sew, FP_TAME)));
+      env.add(vstore(sew, 8, VA_DATA + 64'h4000 + 64'(s * 8 * VLENB)));
+      env.add_final_dump();
+      run_program();
+    end
+    finish();
+  endtask
+
+  // R7 with a long vfsqrt.v: a load behind it faults at element 4, and a
+  // kill comes at each delay after the fault's TLB response, before and
+  // after the trap response. Registers and memory are compared after every
+  // kill.
+  task automatic test_r7_fsqrt();
+    /*verilator no_inline_task*/
+    bit [63:0] base = VA_HOLE + 64'h1000 - 64'd32;
+    int        delays[$] = '{-1, 0, 1, 2, 3, 5, 8, 13, 30, 60, 120, 250, 400};
+    longint    window;
+    prologue();
+    fp_areas_reset();
+    env.map(VA_HOLE, PA_DATA + 48'h8000);
+    env.resp_stall_pct = 0;
+    env.check_after_kill = 1'b1;
+    window = 0;
+    for (int k = 0; k < delays.size(); k++) begin
+      env.kill_after_fault = delays[k];
+      env.fault_rsp_cycle = -1;
+      env.trap_resp_cycle = -1;
+      order_fp_group(16, 64, FP_MIX);
+      set_config(64, 64, 3);
+      env.add(fp_named_vv("vfsqrt.v", 8, 16, 0, 1'b1, 3'(k % 5)));
+      env.add(vload(64, 24, base));
+      env.add(op_vi("vadd", F6_VADD, 16, 16, 5'd1));
+      env.add(fp_named_vv("vfadd", 0, 8, 16));
+      run_program();
+
+      // The sqrt must hold the trap back long enough for the late kills
+      if (k == 0) begin
+        window = env.trap_resp_cycle - env.last_fault_cycle;
+        env.note($sformatf("fault to trap response window %0d cycles", window));
+        if (window < longint'(delays[delays.size() - 1]) + 20)
+          env.fail($sformatf("fault to trap response window %0d cycles, too short", window));
+        for (longint delay = window - 2; delay <= window + 2; delay++)
+          delays.push_back(int'(delay));
+      end
+    end
+    env.kill_after_fault = -1;
+    env.check_after_kill = 1'b0;
+    finish();
+  endtask
+
+  task automatic run_order_test(string name, output bit found);
+    /*verilator no_inline_task*/
+    found = 1'b1;
+    case (name)
+      "vl0_order": test_vl0_order_fp(1'b0);
+      "vl0_order_fdiv": test_vl0_order_fp(1'b1);
+      "vl0_order_ialu": test_vl0_order_ialu();
+      "vl0_order_vstart": test_vl0_order_vstart();
+      "r1_fma": test_r1_fma();
+      "r2_fdiv": test_r2_fdiv();
+      "r4_fp": test_r4_fp();
+      "r7_fsqrt": test_r7_fsqrt();
+      default: found = 1'b0;
+    endcase
+  endtask
