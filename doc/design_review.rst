@@ -9,7 +9,9 @@ the budgets, and reported each with a case that fails. Rows R1 to R14 are
 their findings, and every one was fixed in the plan before the RTL was
 written. A second review of the plan and the requirements found S1 to S6.
 Their fixes went into the specification and the RTL as the units were
-written, and the table gives the test that shows each one.
+written, and the table gives the test that shows each one. Row V1 was added
+during verification, and its fix gives the rules of the specification that
+answer it.
 
 A test is named ``<bench>/<test>``. For example ``issue/r5_vxsat`` is the
 test ``r5_vxsat`` of the testbench in ``dv/unit/issue``, run by the line
@@ -35,8 +37,8 @@ is marked as a known failure and is listed in ``dv/known_failures.txt``.
      - high
      - Hazards are checked against every older writer of the group, by
        group mask (see S3).
-     - ``seq/r1_two_producers``, ``top/r1``, the ``seq`` proof of
-       ``make formal``
+     - ``seq/r1_two_producers``, ``top/r1``, ``top/r1_fma`` (the case as
+       given, at SEW 64, 32 and 16), the ``seq`` proof of ``make formal``
    * - R2
      - A slow ``vfdiv.vv v8`` at e64 m8, then ``vadd.vi v8`` with vl 4, then
        ``vse64.v v8`` with vl 64. Marking untouched groups done at completion
@@ -44,7 +46,9 @@ is marked as a known failure and is listed in ``dv/known_failures.txt``.
      - high
      - A skipped group counts as written only once every older writer has
        written it.
-     - ``seq/r2_skip``, ``top/r2``, the ``seq`` proof
+     - ``seq/r2_skip``, ``top/r2`` (behind a slow load), ``top/r2_fdiv``
+       (behind the divide, with the vl 4 write in the ALU, the FMA and the
+       FP divide unit), the ``seq`` proof
    * - R3
      - An indexed load fills the read ids, ``vle64.v v8, (a0)`` waits behind
        it, then ``vse64.v v24, (a0)`` writes first because it checked only
@@ -63,7 +67,8 @@ is marked as a known failure and is listed in ``dv/known_failures.txt``.
      - A read releases WAR only at its last use. The index and mask of a
        memory instruction are last used by its data phase.
      - ``seq/r4_mask_war``, ``seq/r4_index_war``, ``top/r4``,
-       ``top/mem_r4`` (indexed accesses), the ``seq`` proof
+       ``top/r4_fp`` (case a with the FP units), ``top/mem_r4`` (indexed
+       accesses), the ``seq`` proof
    * - R5
      - A saturating ``vsadd.vv``, then ``csrwi vxsat, 0``, then
        ``csrr t0, vxsat``. Spike reads 0, the plan gave 1.
@@ -92,8 +97,8 @@ is marked as a known failure and is listed in ``dv/known_failures.txt``.
      - medium
      - A trap response may come between kill and kill done, and the core
        needs no second kill for it.
-     - ``issue/r7_kill_trap``, ``top/r7``, the ``retire`` proof, the
-       protocol models
+     - ``issue/r7_kill_trap``, ``top/r7``, ``top/r7_fsqrt`` (behind a long
+       ``vfsqrt.v``), the ``retire`` proof, the protocol models
    * - R8
      - ``csrwi vstart, 3``, vl 8, ``vle64ff.v`` with element 3 unmapped. The
        plan trapped, Spike sets vl 3 and takes no trap.
@@ -153,8 +158,8 @@ is marked as a known failure and is listed in ``dv/known_failures.txt``.
      - low
      - Per-lane slices and depth parameters, so ``make pnr`` runs each unit
        at reduced size from one config and SDC.
-     - ``make pnr``, completed on ``mvu_ialu_lane`` only so far (see the
-       known issues)
+     - ``make pnr``, completed on ``mvu_ialu_lane``, ``mvu_imul_lane`` and
+       ``mvu_fdiv_lane`` so far (see the known issues)
    * - S1
      - A ``vse`` retires before its writes are done, and a younger scalar
        load to the same address reads the old data.
@@ -201,3 +206,22 @@ is marked as a known failure and is listed in ``dv/known_failures.txt``.
      - ``vloxei`` issues each element's read only after the previous
        element's data has returned.
      - ``top/mem_ordered``
+   * - V1
+     - ``vfdiv.vv v8, v16, v24`` at e64 m8, then ``vfadd.vv v8, v16, v24``
+       with vl 0, then ``vse64.v v8`` and ``vadd.vv v16, v8, v24`` at
+       vl 64. The vl 0 instruction has nothing to do and can finish
+       first, also in the unit of the divide (``vfsqrt.v`` with vl 0) or
+       behind a long ALU stream (``vadd.vv`` with vl 0). If its completion
+       were taken for the older instruction's, the divide's fflags would
+       reach the wrong retire or the consumers would read v8 before the
+       divide wrote it.
+     - high
+     - Responses leave the retire table in order, and a completion names its
+       own slot. A group that the vl 0 instruction skips is never marked
+       written, so a reader still waits for the older writer. With
+       ``vstart`` not zero an arithmetic instruction is illegal, and its
+       trap waits behind the divide.
+     - ``top/vl0_order`` (FMA behind the divide), ``top/vl0_order_fdiv``
+       (same unit), ``top/vl0_order_ialu`` (ALU), ``top/vl0_order_vstart``
+       (memory accesses with ``vstart`` at or above vl, and the illegal
+       arithmetic case)

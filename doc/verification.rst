@@ -202,6 +202,68 @@ byte. ``top/mem_segment_beats`` checks 52 accesses, loads and stores at nf 2
 to 8 and every EEW, from bases on and off a line start, four of them across
 a 4 KiB boundary.
 
+Ordering tests
+==============
+
+Responses leave in program order whatever order the units finish in. An
+instruction with nothing to do, such as one with vl 0, can finish in its
+unit before older work. These tests put such an instruction behind a long
+one, in another unit and in the same unit, and
+then read the register that both name. Every response is compared with the
+model as it arrives, fflags and vxsat included, and registers and memory are
+compared after every round. A round also fails when the short instruction
+was accepted only after the long one had responded, since it would then not
+have had both in flight. The review cases R1, R2, R4 and R7 run here as the
+review gives them, with the FP units.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - What it checks
+   * - ``top/vl0_order``
+     - ``vfdiv.vv v8, v16, v24`` at e64 LMUL 8 and vl 64, then
+       ``vfadd.vv`` and ``vfmacc.vv`` on v8 with vl 0, one of them masked,
+       then ``vse64.v v8`` and ``vadd.vv v16, v8, v24`` at vl 64, in four
+       rounds, two of them with a ``vfmul.vv`` reading v8 first. The last
+       group of the divide raises NV, DZ, OF, UF and NX, and elements 0 and
+       1 would make the vl 0 instructions raise NV and OF if they computed
+       anything, so their retires must carry no flag (V1).
+   * - ``top/vl0_order_fdiv``
+     - the same with ``vfsqrt.v`` and ``vfdiv.vv`` at vl 0 in the FP divide
+       unit behind the divide, and ``vfsgnjn.vv`` as that unit's reader of
+       v8 (V1)
+   * - ``top/vl0_order_ialu``
+     - four or five LMUL 8 integer instructions, most of them on v8, whose
+       head waits for a load on a 150 to 200 cycle memory, then ``vadd.vv``
+       and ``vsadd.vv`` on v8 with vl 0, one of them masked, then the
+       consumers. The ``vsadd.vv`` of the stream saturate, and the one with
+       vl 0 must retire with vxsat 0 (V1).
+   * - ``top/vl0_order_vstart``
+     - behind the divide, masked and unmasked ``vle64.v v8`` and
+       ``vse64.v v8`` at vl 4 with ``vstart`` 4, 9 and 31, and a masked
+       ``vle64.v v8`` at vl 0, all on an unmapped page, so any access traps.
+       Then a ``vfadd.vv`` with ``vstart`` 4 behind another divide must trap
+       with illegal instruction after the divide has retired (V1).
+   * - ``top/r1_fma``
+     - ``vfmacc.vf v8, f0, v16``, ``vfadd.vv v24, v8, v9``,
+       ``vfmacc.vf v8, f1, v17`` and ``vse.v v8`` at LMUL 1 and SEW 64, 32
+       and 16, half the rounds behind a slow load of v16 (R1)
+   * - ``top/r2_fdiv``
+     - ``vfdiv.vv v8`` at e64 LMUL 8, a write of v8 at vl 4 (``vadd.vi``
+       unmasked and masked, ``vfadd.vv``, ``vfsgnj.vv``), then
+       ``vse64.v v8`` at vl 64 (R2)
+   * - ``top/r4_fp``
+     - a masked ``vfadd.vv v8, v8, v16, v0.t`` at LMUL 8 and SEW 64, 32 and
+       16 behind a slow load of v16, then ``vmflt.vf v0``, which must not
+       write v0 before the ``vfadd.vv`` has read its last mask bits (R4)
+   * - ``top/r7_fsqrt``
+     - a ``vfsqrt.v`` at e64 LMUL 8, then a ``vle64.v`` that faults at
+       element 4, with a kill 0 to 400 cycles after the faulting TLB response
+       and within 2 cycles of the trap response. The test fails when the
+       trap response comes less than 420 cycles after the fault (R7).
+
 Spike comparison
 ================
 
@@ -849,7 +911,8 @@ Cover points
      - ``top/vl0``, ``top/mem_vl0``, ``top/units_vl0``, ``top/fp_vl0``,
        ``top/perm_vl0``
    * - C6
-     - Each failing case of the design review (R1 to R14, S1 to S6) occurs.
+     - Each failing case of the design review (R1 to R14, S1 to S6, V1)
+       occurs.
      - the test named in the design review table
    * - C7
      - Two requests for the same bank in one cycle, for each bank, and
