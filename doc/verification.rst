@@ -225,11 +225,15 @@ review gives them, with the FP units.
    * - ``top/vl0_order``
      - ``vfdiv.vv v8, v16, v24`` at e64 LMUL 8 and vl 64, then
        ``vfadd.vv`` and ``vfmacc.vv`` on v8 with vl 0, one of them masked,
-       then ``vse64.v v8`` and ``vadd.vv v16, v8, v24`` at vl 64, in four
-       rounds, two of them with a ``vfmul.vv`` reading v8 first. The last
+       then ``vse64.v v8`` and ``vadd.vv v16, v8, v24`` at vl 64, in six
+       rounds, four of them with a ``vfmul.vv`` reading v8 first. The last
        group of the divide raises NV, DZ, OF, UF and NX, and elements 0 and
        1 would make the vl 0 instructions raise NV and OF if they computed
-       anything, so their retires must carry no flag (V1).
+       anything, so their retires must carry no flag. In the last two
+       rounds a kill comes 40 and 50 cycles after the vl 0 work is accepted,
+       while the divide runs. The divide and the vl 0 instructions must
+       respond, in order, before ``kill_done_o``, and registers and memory
+       are compared after the kill (V1).
    * - ``top/vl0_order_fdiv``
      - the same with ``vfsqrt.v`` and ``vfdiv.vv`` at vl 0 in the FP divide
        unit behind the divide, and ``vfsgnjn.vv`` as that unit's reader of
@@ -239,7 +243,8 @@ review gives them, with the FP units.
        head waits for a load on a 150 to 200 cycle memory, then ``vadd.vv``
        and ``vsadd.vv`` on v8 with vl 0, one of them masked, then the
        consumers. The ``vsadd.vv`` of the stream saturate, and the one with
-       vl 0 must retire with vxsat 0 (V1).
+       vl 0 must retire with vxsat 0. The last two of six rounds kill
+       while the stream waits, as in ``top/vl0_order`` (V1).
    * - ``top/vl0_order_vstart``
      - behind the divide, masked and unmasked ``vle64.v v8`` and
        ``vse64.v v8`` at vl 4 with ``vstart`` 4, 9 and 31, and a masked

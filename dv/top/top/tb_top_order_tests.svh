@@ -3,6 +3,7 @@
 
   // Acceptance cycle of each program item
   longint order_accepted[int];
+  int     order_kills;
 
   always @(negedge clk)
     if (env != null && rst_n && issue_valid && issue_ready && !kill)
@@ -87,13 +88,33 @@
     env.add_final_dump();
   endfunction
 
+  // A kill a few cycles after the acceptance of one item, with registers and
+  // memory compared after it
+  function automatic void order_kill(bit enable, int index, int delay);
+    /*verilator no_inline_task*/
+    if (!enable) return;
+    env.check_after_kill = 1'b1;
+    env.kill_after_index = index;
+    env.kill_after_delay = delay;
+    order_kills = env.kills;
+  endfunction
+
+  function automatic void order_kill_end(bit enable);
+    /*verilator no_inline_task*/
+    if (!enable) return;
+    if (env.kills == order_kills) env.fail("the round's kill was never raised");
+    env.check_after_kill = 1'b0;
+    env.kill_after_index = -1;
+  endfunction
+
   // Long FP divide, then vl 0 work in the FMA (cross) or in the FP divide
-  // unit itself (same), then the consumers
+  // unit itself (same), then the consumers. The last two rounds kill while
+  // the divide runs, after the vl 0 work has been accepted.
   task automatic test_vl0_order_fp(bit same_unit);
     /*verilator no_inline_task*/
     prologue();
     fp_areas_reset();
-    for (int round = 0; round < 4; round++) begin
+    for (int round = 0; round < 6; round++) begin
       bit [2:0] frm = 3'(env.rng.range(0, 4));
       bit       vm = round % 2 == 0;
       int       long_index;
@@ -120,7 +141,9 @@
         else env.add(fp_named_vv("vfmul", 0, 8, 16, 1'b1, frm));
       end
       order_consumers(VA_DATA + 64'h4000 + 64'(round * 8 * VLENB));
+      order_kill(round >= 4, short_index + 1, 10 * round);
       run_program();
+      order_kill_end(round >= 4);
       order_overlap(long_index, short_index);
       order_overlap(long_index, short_index + 1);
     end
@@ -129,13 +152,14 @@
 
   // A stream of LMUL 8 ALU work whose head waits for a slow load, then
   // vadd.vv and vsadd.vv with vl 0 in the same unit, then the consumers.
-  // The stream saturates, so vxsat of each retire is checked as well.
+  // The stream saturates, so vxsat of each retire is checked as well. The
+  // last two rounds kill while the stream waits.
   task automatic test_vl0_order_ialu();
     /*verilator no_inline_task*/
     prologue();
     env.mem_lat_min = 150;
     env.mem_lat_max = 200;
-    for (int round = 0; round < 4; round++) begin
+    for (int round = 0; round < 6; round++) begin
       bit vm = round % 2 == 0;
       int last_index;
       int short_index;
@@ -153,7 +177,9 @@
       env.add(op_vv("vadd", F6_VADD, 8, 8, 16, vm));
       env.add(op_vv("vsadd", F6_VSADD, 8, 16, 24, !vm));
       order_consumers(VA_DATA + 64'h4000 + 64'(round * 8 * VLENB));
+      order_kill(round >= 4, short_index + 1, 10 * round);
       run_program();
+      order_kill_end(round >= 4);
       order_overlap(last_index, short_index);
       order_overlap(last_index, short_index + 1);
     end
