@@ -1653,7 +1653,7 @@ module it repeats, by its engines, or at a reduced depth, because a layout of
      - the whole unit with a 16-entry reorder buffer (``ROB_DEPTH`` 16)
    * - ``mvu_seq``
      - not laid out, because it has neither lanes nor a size parameter, and
-       its 52,091 cells are past 40,000 (``make pnr-mvu_seq`` stops there)
+       its 53,982 cells are past 40,000 (``make pnr-mvu_seq`` stops there)
 
 Every unit uses the same flow settings. The core is a square at 40 %
 utilization with a 2 um margin, and the register-file macros are placed with a

@@ -626,8 +626,8 @@ Make targets
        progress (``dv/formal``, see `Formal proofs`_)
      - CI
    * - ``mutants``
-     - 30 one-line RTL faults, each run against the test that should catch
-       it (``dv/mutants/run.sh``)
+     - the one-line RTL faults of ``dv/mutants/mutants.tsv``, each run
+       against the test that should catch it (``dv/mutants/run.sh``)
      - CI, unit by unit
    * - ``fpvec``
      - the full softfloatpy run through the FMA, FP divide and reduction
@@ -639,15 +639,15 @@ Make targets
      - outside CI
    * - ``pnr``
      - OpenROAD flow on ASAP7, units at reduced size from one config and SDC
-     - release, outside CI
+     - outside CI
    * - ``netlist-test``
      - ``top/top smoke 1`` in Verilator on the netlist of ``make synth``
        (see `Netlist tests`_)
-     - release, outside CI
+     - outside CI
    * - ``netlist-reset``
      - the same netlist leaves reset from unknown state in Icarus with every
        control output known
-     - release, outside CI
+     - outside CI
 
 Elaboration checks
 ==================
@@ -961,7 +961,7 @@ Cover points
    * - C11
      - R and B errors, an error while the interrupt is high, and a clear in
        the cycle of a new error.
-     - ``top/axi_error``
+     - ``top/axi_error``, ``top/bus_error_irq``
    * - C12
      - Every unsupported ``vtype`` case of ``vset*``, reserved ``frm`` on an
        FP instruction, and an arithmetic instruction with ``vstart`` not
