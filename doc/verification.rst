@@ -1192,7 +1192,7 @@ of it.
        zero, because a requester never reads that operand. The unit's ports
        force these fields on it.
    * - ``mvu_fdiv``
-     - 2.0 %
+     - 2.1 %
      -
    * - ``mvu_lsu_addr``
      - 1.1 %

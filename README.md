@@ -125,12 +125,8 @@ figure was measured on.
 
 The in-order completion of vl 0 instructions in `mvu_ialu` and `mvu_fdiv`
 and the removal of the unused `wr_credit` output of `mvu_vrf` came after
-these runs and change no datapath. The coverage, mutant and CI rows above
-and the synthesis rows of those three units below were not measured again
-on them, and of the formal tasks only the four of the register file's
-arbiters were run again, all passing. The four new cover properties of the
-ALU and the FP divide unit were reached in a partial coverage run of
-`unit/ialu vl0_order 1`, `unit/ialu random 1` and `unit/fdiv vectors 2`.
+the coverage, mutant and CI runs of the rows above. The synthesis rows of
+those three units below were measured again on them.
 
 ### Area and timing
 
@@ -143,11 +139,11 @@ redesigned.
 |---|---|---|---|
 | `mvu_issue` | 33,239 | 35,000 | +646 ps |
 | `mvu_seq` | 53,982 | 55,000 | +934 ps |
-| `mvu_vrf` | 106,605 | 100,000 | +479 ps |
-| `mvu_ialu` | 49,254 | 50,000 | +224 ps |
+| `mvu_vrf` | 106,599 | 100,000 | +486 ps |
+| `mvu_ialu` | 49,543 | 50,000 | +349 ps |
 | `mvu_imul` | 130,403 | 135,000 | +534 ps |
 | `mvu_fma` | 152,606 | 155,000 | +616 ps |
-| `mvu_fdiv` | 107,152 | 105,000 | +571 ps |
+| `mvu_fdiv` | 107,215 | 105,000 | +664 ps |
 | `mvu_perm` | 75,029 | 70,000 | +85 ps |
 | `mvu_lsu_addr` | 40,438 | 40,000 | +420 ps |
 | `mvu_lsu_data` | 65,660 | 65,000 | +331 ps |
