@@ -67,7 +67,6 @@ module mvu_imul
     logic              sext_b;
     logic              mask_read;
     logic              mask_gates;
-    logic              empty;
     logic [VL_W-1:0]   vl;
     logic [StepW-1:0]  first_step;
     logic [StepW-1:0]  final_step;
@@ -143,6 +142,7 @@ module mvu_imul
 
   uop_t   disp_uop;
   entry_t disp_entry;
+  logic   disp_empty;
   logic   disp_fire;
 
   assign disp_uop = disp_i.uop;
@@ -172,7 +172,7 @@ module mvu_imul
     disp_entry.mask_read = !disp_uop.vm;
     disp_entry.mask_gates = !disp_uop.vm;
     disp_entry.vl = disp_uop.vl;
-    disp_entry.empty = (disp_uop.vl == '0);
+    disp_empty = (disp_uop.vl == '0);
 
     per_step = ElemCountW'(MAX_GROUP_ELEMS) >> disp_entry.width;
     rounded_vl = (VL_W + 1)'(disp_uop.vl) + (VL_W + 1)'(per_step - 1'b1);
@@ -227,7 +227,7 @@ module mvu_imul
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (1'b0),
-      .push_valid_i(disp_valid_i),
+      .push_valid_i(disp_valid_i && !disp_empty),
       .push_ready_o(order_push_ready),
       .push_data_i (disp_i.slot),
       .pop_valid_o (order_valid),
@@ -251,11 +251,9 @@ module mvu_imul
   logic                step_final;
   logic                rq_load;
   logic                step_issue;
-  logic                empty_retire;
   logic                rq_valid_q;
   op_req_t             rq_q;
   op_req_t             rq_d;
-  logic                write_completes;
 
   always_comb begin
     logic [ELEM_IDX_W-1:0] step_base;
@@ -267,9 +265,8 @@ module mvu_imul
     step_final = (step == head.final_step);
 
     rq_load = !rq_valid_q || rq_ready_i;
-    step_issue = order_valid && !head.empty && rq_load;
-    empty_retire = order_valid && head.empty && !write_completes;
-    order_pop = (step_issue && step_final) || empty_retire;
+    step_issue = order_valid && rq_load;
+    order_pop = step_issue && step_final;
 
     step_base = ELEM_IDX_W'(step) << elem_log(head.width);
     next_base = step_base[7:0] + (8'd1 << elem_log(head.width));
@@ -528,6 +525,7 @@ module mvu_imul
   logic                              wr_valid_q;
   wb_entry_t                         wr_entry_q;
   logic                              wr_free;
+  logic                              write_completes;
 
   always_comb begin
     logic [MASK_STEP_W-1:0] elem_sat;
@@ -610,11 +608,22 @@ module mvu_imul
   assign wr_valid_o = wr_valid_q;
   assign wr_o = wr_entry_q.req;
 
-  // Completion
-  logic sat_run_q;
-  logic cpl_valid_q;
-  logic [SLOT_W-1:0] cpl_slot_q;
-  logic cpl_vxsat_q;
+  // Completion order
+
+  logic                           sat_run_q;
+  logic                           cpl_order_push_ready;
+  logic                           cpl_order_valid;
+  logic [             SLOT_W-1:0] cpl_order_slot;
+  logic [$clog2(NUM_SLOTS+1)-1:0] cpl_order_count;
+  logic                           cpl_head_finished;
+  logic                           cpl_next;
+  logic [          NUM_SLOTS-1:0] finished_q;
+  logic [          NUM_SLOTS-1:0] finished_d;
+  logic [          NUM_SLOTS-1:0] finished_vxsat_q;
+  logic [          NUM_SLOTS-1:0] finished_vxsat_d;
+  logic                           cpl_valid_q;
+  logic [             SLOT_W-1:0] cpl_slot_q;
+  logic                           cpl_vxsat_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -624,19 +633,69 @@ module mvu_imul
     end
   end
 
+  // Every instruction enters this queue at dispatch, and completions leave
+  // from its head. A vl 0 instruction never steps, so we mark it finished at
+  // dispatch and it leaves once the older ones have. A last write that lands
+  // while a finished slot is leaving marks its own slot finished and leaves
+  // in the next cycle.
+  mvu_fifo #(
+      .DEPTH (NUM_SLOTS),
+      .data_t(logic [SLOT_W-1:0])
+  ) u_cpl_order (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(disp_valid_i),
+      .push_ready_o(cpl_order_push_ready),
+      .push_data_i (disp_i.slot),
+      .pop_valid_o (cpl_order_valid),
+      .pop_ready_i (cpl_next),
+      .pop_data_o  (cpl_order_slot),
+      .count_o     (cpl_order_count)
+  );
+
+  assign cpl_head_finished = finished_q[cpl_order_slot];
+  assign cpl_next = cpl_order_valid && (cpl_head_finished || write_completes);
+
+  always_comb begin
+    finished_d = finished_q;
+    finished_vxsat_d = finished_vxsat_q;
+    if (cpl_next) begin
+      finished_d[cpl_order_slot] = 1'b0;
+    end
+    if (write_completes && cpl_head_finished) begin
+      finished_d[wr_entry_q.req.slot] = 1'b1;
+      finished_vxsat_d[wr_entry_q.req.slot] = sat_run_q || wr_entry_q.sat;
+    end
+    if (disp_fire && disp_empty) begin
+      finished_d[disp_i.slot] = 1'b1;
+      finished_vxsat_d[disp_i.slot] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      finished_q <= '0;
+    end else begin
+      finished_q <= finished_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    finished_vxsat_q <= finished_vxsat_d;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cpl_valid_q <= 1'b0;
       cpl_slot_q  <= '0;
       cpl_vxsat_q <= 1'b0;
     end else begin
-      cpl_valid_q <= write_completes || empty_retire;
-      if (write_completes) begin
-        cpl_slot_q  <= wr_entry_q.req.slot;
-        cpl_vxsat_q <= sat_run_q || wr_entry_q.sat;
-      end else if (empty_retire) begin
-        cpl_slot_q  <= order_slot;
-        cpl_vxsat_q <= 1'b0;
+      cpl_valid_q <= cpl_next;
+      if (cpl_next) begin
+        cpl_slot_q <= cpl_order_slot;
+        cpl_vxsat_q <= cpl_head_finished ? finished_vxsat_q[cpl_order_slot] :
+            (sat_run_q || wr_entry_q.sat);
       end
     end
   end
@@ -669,7 +728,8 @@ module mvu_imul
                            disp_uop.eew_d, disp_uop.eew_a, disp_uop.eew_b, disp_uop.mask_dst,
                            disp_uop.vstart, disp_uop.vta, disp_uop.vma, disp_uop.rs2, disp_uop.frm,
                            disp_uop.mem, disp_uop.rd_groups, disp_uop.wr_groups,
-                           opnd_i.ctx[CTX_W-1:CtxFinal+1], order_count, wb_count};
+                           opnd_i.ctx[CTX_W-1:CtxFinal+1], order_count, wb_count,
+                           cpl_order_count};
 
   // Checks
 
@@ -689,10 +749,9 @@ module mvu_imul
       DispWidenWidth,
       disp_valid_i && disp_entry.width != disp_uop.sew |-> disp_uop.sew != SEW_64 && disp_uop.eew_d == disp_entry.width,
       clk_i, rst_ni)
-  `MVU_ASSERT(
-      DispStepsFit,
-      disp_valid_i && !disp_entry.empty |-> disp_entry.final_step < StepW'(GROUPS_PER_REG * 8),
-      clk_i, rst_ni)
+  `MVU_ASSERT(DispStepsFit,
+              disp_valid_i && !disp_empty |-> disp_entry.final_step < StepW'(GROUPS_PER_REG * 8),
+              clk_i, rst_ni)
 
   `MVU_ASSERT_STABLE(RqStable, rq_valid_o, rq_ready_i, rq_o, clk_i, rst_ni)
   `MVU_ASSERT_STABLE(WrStable, wr_valid_o, wr_ready_i, wr_o, clk_i, rst_ni)
@@ -702,7 +761,7 @@ module mvu_imul
   `MVU_ASSERT(CplSlotBusy, cpl_valid_o |-> busy_q[cpl_o.slot], clk_i, rst_ni)
   `MVU_ASSERT(OrderNeverFull, disp_valid_i |-> order_push_ready, clk_i, rst_ni)
   `MVU_ASSERT(WriteHasEnables, wr_valid_o |-> wr_o.be != '0 || wr_o.last, clk_i, rst_ni)
-  `MVU_ASSERT(StepInRange, order_valid && !head.empty |-> step <= head.final_step, clk_i, rst_ni)
+  `MVU_ASSERT(StepInRange, order_valid |-> step <= head.final_step, clk_i, rst_ni)
   `MVU_ASSERT(CreditsInRange, credits_q <= CreditW'(Credits), clk_i, rst_ni)
   `MVU_ASSERT(BufferHasRoom, wb_queue_push |-> wb_push_ready, clk_i, rst_ni)
   `MVU_ASSERT(ReadyFromState, opnd_ready_o == ((credits_q != '0) && (!r0_valid_q || r0_leave)),
@@ -710,5 +769,16 @@ module mvu_imul
   `MVU_ASSERT(DividerAlone, div_done |-> !p2_valid_q && !p1_valid_q, clk_i, rst_ni)
   `MVU_ASSERT(DivideHoldsOperands, r0_valid_q && r0.divide && !div_done |=> r0_valid_q && $stable
                                    (r0_slot_q) && $stable(r0_a_q) && $stable(r0_b_q), clk_i, rst_ni)
+  `MVU_ASSERT(CplOrderNeverFull, disp_valid_i |-> cpl_order_push_ready, clk_i, rst_ni)
+  `MVU_ASSERT(CplOrderWithinBusy, 32'(cpl_order_count) <= $countones(busy_q), clk_i, rst_ni)
+  `MVU_ASSERT(FinishedOnlyBusy, (finished_q & ~busy_q) == '0, clk_i, rst_ni)
+  `MVU_ASSERT(
+      StepCompletesHead,
+      write_completes |-> cpl_order_valid && (cpl_head_finished || wr_o.slot == cpl_order_slot),
+      clk_i, rst_ni)
+  `MVU_ASSERT(FinishedNotInSteps, order_valid |-> !finished_q[order_slot], clk_i, rst_ni)
+  `MVU_COVER(EmptyWaitsForOlder, cpl_order_valid && !cpl_head_finished && finished_q != '0, clk_i,
+             rst_ni)
+  `MVU_COVER(StepWaitsForEmpty, write_completes && cpl_head_finished, clk_i, rst_ni)
 
 endmodule

@@ -64,6 +64,8 @@ module tb_imul;
   bit                             special_data;
   bit                             check_last;
   bit                             trace;
+  bit                             empty_pattern;
+  bit                             long_divide;
 
   // Register state in program order (model) and as the DUT wrote it (tb_vrf)
   imul_ref_model                  model;
@@ -107,6 +109,8 @@ module tb_imul;
   longint                    first_dispatch_cycle;
   longint                    last_complete_cycle;
   int                        writes_seen;
+  int                        empty_run;
+  int                        empty_behind;
   bit                        failed;
 
   function automatic void fail(string reason);
@@ -192,17 +196,19 @@ module tb_imul;
 
       in = '{default: 0, op: IMUL_MUL, vxrm: VXRM_RNU};
       in.op = imul_op_e'($urandom_range(int'(IMUL_SMUL), 0));
-      if (divide_only) in.op = imul_op_e'($urandom_range(int'(IMUL_REM), int'(IMUL_DIVU)));
+      if (divide_only || long_divide)
+        in.op = imul_op_e'($urandom_range(int'(IMUL_REM), int'(IMUL_DIVU)));
       in.vxrm = vxrm_e'($urandom_range(3, 0));
       sew_log = $urandom_range(6, 3);
       in.sew = 1 << sew_log;
-      in.lmul_log = int'($urandom_range(6, 0)) - 3;
+      in.lmul_log = long_divide ? 3 : int'($urandom_range(6, 0)) - 3;
       if (sew_log > in.lmul_log + 6) continue;
       if (is_widening(in.op) && (in.sew > 32 || in.lmul_log > 2)) continue;
 
       vlmax = (VLEN << (in.lmul_log + 3)) >> (sew_log + 3);
       roll  = $urandom_range(99, 0);
-      if (roll < 4) in.vl = 0;
+      if (long_divide) in.vl = vlmax;
+      else if (roll < 4) in.vl = 0;
       else if (roll < 45) in.vl = vlmax;
       else in.vl = $urandom_range(vlmax, 1);
 
@@ -217,6 +223,24 @@ module tb_imul;
       if (!registers_legal(in)) continue;
       return in;
     end
+  endfunction
+
+  // A divide over a whole LMUL 8 group, then one to three with vl 0
+  function automatic insn_t next_insn();
+    insn_t in;
+    if (rate) return rate_insn();
+    if (!empty_pattern) return random_insn();
+    if (empty_run > 0) begin
+      empty_run--;
+      in = random_insn();
+      in.vl = 0;
+      return in;
+    end
+    empty_run = $urandom_range(3, 1);
+    long_divide = 1'b1;
+    in = random_insn();
+    long_divide = 1'b0;
+    return in;
   endfunction
 
   // Independent LMUL 8 multiplies for the throughput check
@@ -440,6 +464,11 @@ module tb_imul;
     int s = int'(c.slot);
     if (!slot_valid[s]) fail($sformatf("completion from idle slot %0d", s));
     if (c.fflags != '0 || c.scalar != '0) fail("completion carries flags or a scalar");
+    for (int t = 0; t < NUM_SLOTS; t++) begin
+      if (slot_valid[t] && slot_age[t] < slot_age[s])
+        fail($sformatf(
+             "slot %0d completed ahead of the older slot %0d: %s", s, t, describe(slot_insn[s])));
+    end
     if (c.vxsat != slot_vxsat[s])
       fail($sformatf(
            "slot %0d completed with vxsat %0d, expected %0d: %s",
@@ -482,6 +511,14 @@ module tb_imul;
 
   function automatic void accept_dispatch();
     int s = pending_slot;
+    if (pending_insn.vl == 0) begin
+      for (int t = 0; t < NUM_SLOTS; t++) begin
+        if (slot_valid[t]) begin
+          empty_behind++;
+          break;
+        end
+      end
+    end
     model.execute(pending_insn);
     exp_vrf[s] = model.vrf;
     exp_en[s] = model.touched;
@@ -559,7 +596,7 @@ module tb_imul;
         for (int t = 0; t < NUM_SLOTS; t++) if (!slot_reserved[t]) free_slots.push_back(t);
         if (free_slots.size() > 0) begin
           pending_slot = free_slots[$urandom_range(free_slots.size()-1, 0)];
-          pending_insn = rate ? rate_insn() : random_insn();
+          pending_insn = next_insn();
           slot_reserved[pending_slot] = 1'b1;
           disp_valid <= 1'b1;
           disp.slot  <= SLOT_W'(pending_slot);
@@ -599,6 +636,8 @@ module tb_imul;
     divide_only = 1'b0;
     special_data = 1'b0;
     check_last = 1'b0;
+    empty_pattern = 1'b0;
+    long_divide = 1'b0;
     unique case (test_name)
       "random": ;
       // Every group a slot writes ends with exactly one write marked last
@@ -644,6 +683,14 @@ module tb_imul;
         opnd_delay_max = 0;
         rate = 1'b1;
       end
+      // Completions in order behind long divides, with the write port held
+      // back so that they stay in flight
+      "vl0_order": begin
+        num_insns = 200;
+        disp_pct = 100;
+        wr_pct = 40;
+        empty_pattern = 1'b1;
+      end
       default: begin
         $display("TEST FAILED: unknown test %s", test_name);
         $fatal(1);
@@ -673,6 +720,8 @@ module tb_imul;
     disp_taken = 1'b0;
     opnd_taken = 1'b0;
     writes_seen = 0;
+    empty_run = 0;
+    empty_behind = 0;
     failed = 1'b0;
     foreach (slot_valid[t]) begin
       slot_valid[t] = 1'b0;
@@ -706,6 +755,13 @@ module tb_imul;
       $display("rate: %0d group writes in %0d cycles", writes_seen, span);
       if (span * 100 > longint'(writes_seen) * 105 + 2000)
         fail($sformatf("%0d writes took %0d cycles", writes_seen, span));
+    end
+
+    // Enough empty instructions must have met an older one still in flight
+    if (empty_pattern) begin
+      $display("%0d empty instructions dispatched behind an older one", empty_behind);
+      if (empty_behind < num_insns / 4)
+        fail($sformatf("only %0d empty instructions met an older one", empty_behind));
     end
 
     $display("%0d instructions, %0d writes, %0d cycles", completed, writes_seen, cycle);
