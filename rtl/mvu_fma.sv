@@ -58,7 +58,6 @@ module mvu_fma
     logic              scalar_a;
     logic              read_c;
     logic              mask_read;
-    logic              empty;
     logic [VL_W-1:0]   vl;
     logic [StepW-1:0]  final_step;
     logic [VREG_W-1:0] vd;
@@ -117,6 +116,7 @@ module mvu_fma
 
   uop_t   disp_uop;
   entry_t disp_entry;
+  logic   disp_empty;
   logic   disp_fire;
 
   assign disp_uop = disp_i.uop;
@@ -189,7 +189,7 @@ module mvu_fma
                                         FMA_NMADD, FMA_MSUB, FMA_WNMACC, FMA_WMSAC};
 
     disp_entry.vl = disp_uop.vl;
-    disp_entry.empty = (disp_uop.vl == '0);
+    disp_empty = (disp_uop.vl == '0);
     per_step = ElemCountW'(MAX_GROUP_ELEMS) >> disp_entry.width;
     end_step = ((VL_W + 1)'(disp_uop.vl) + (VL_W + 1)'(per_step - 1'b1)) >>
         elem_log(disp_entry.width);
@@ -225,7 +225,7 @@ module mvu_fma
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (1'b0),
-      .push_valid_i(disp_valid_i),
+      .push_valid_i(disp_valid_i && !disp_empty),
       .push_ready_o(order_push_ready),
       .push_data_i (disp_i.slot),
       .pop_valid_o (order_valid),
@@ -249,7 +249,6 @@ module mvu_fma
   logic                  step_final;
   logic                  rq_load;
   logic                  step_issue;
-  logic                  empty_retire;
   logic                  rq_valid_q;
   op_req_t               rq_q;
   op_req_t               rq_d;
@@ -267,9 +266,8 @@ module mvu_fma
     step_final = (step == head.final_step);
 
     rq_load = !rq_valid_q || rq_ready_i;
-    step_issue = order_valid && !head.empty && rq_load && (credit_q != '0);
-    empty_retire = order_valid && head.empty && !wb_completes;
-    order_pop = (step_issue && step_final) || empty_retire;
+    step_issue = order_valid && rq_load && (credit_q != '0);
+    order_pop = step_issue && step_final;
 
     step_base = ELEM_IDX_W'(step) << elem_log(head.width);
     next_base = step_base[7:0] + (8'd1 << elem_log(head.width));
@@ -524,30 +522,94 @@ module mvu_fma
 
   assign wr_valid_o = wb_valid;
 
-  // Completion and accrued flags
+  // Completion order and accrued flags
 
-  logic [       4:0] flags_acc_q;
-  logic              cpl_valid_q;
-  logic [SLOT_W-1:0] cpl_slot_q;
-  logic [       4:0] cpl_fflags_q;
+  logic [                    4:0] flags_acc_q;
+  logic                           cpl_order_push_ready;
+  logic                           cpl_order_valid;
+  logic [             SLOT_W-1:0] cpl_order_slot;
+  logic [$clog2(NUM_SLOTS+1)-1:0] cpl_order_count;
+  logic                           cpl_head_finished;
+  logic                           cpl_next;
+  logic [          NUM_SLOTS-1:0] finished_q;
+  logic [          NUM_SLOTS-1:0] finished_d;
+  logic [                    4:0] finished_fflags_q    [NUM_SLOTS];
+  logic [                    4:0] finished_fflags_d    [NUM_SLOTS];
+  logic                           cpl_valid_q;
+  logic [             SLOT_W-1:0] cpl_slot_q;
+  logic [                    4:0] cpl_fflags_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      flags_acc_q  <= '0;
+      flags_acc_q <= '0;
+    end else if (wb_pop) begin
+      flags_acc_q <= wb_head.final_step ? '0 : flags_acc_q | wb_head.fflags;
+    end
+  end
+
+  // Every instruction enters this queue at dispatch, and completions leave
+  // from its head. A vl 0 instruction takes no step and no credit, so we mark
+  // it finished at dispatch and it leaves once the older ones have. A last
+  // write that drains while a finished slot is leaving marks its own slot
+  // finished and leaves in the next cycle.
+  mvu_fifo #(
+      .DEPTH (NUM_SLOTS),
+      .data_t(logic [SLOT_W-1:0])
+  ) u_cpl_order (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(disp_valid_i),
+      .push_ready_o(cpl_order_push_ready),
+      .push_data_i (disp_i.slot),
+      .pop_valid_o (cpl_order_valid),
+      .pop_ready_i (cpl_next),
+      .pop_data_o  (cpl_order_slot),
+      .count_o     (cpl_order_count)
+  );
+
+  assign cpl_head_finished = finished_q[cpl_order_slot];
+  assign cpl_next = cpl_order_valid && (cpl_head_finished || wb_completes);
+
+  always_comb begin
+    finished_d = finished_q;
+    finished_fflags_d = finished_fflags_q;
+    if (cpl_next) begin
+      finished_d[cpl_order_slot] = 1'b0;
+    end
+    if (wb_completes && cpl_head_finished) begin
+      finished_d[wb_head.slot] = 1'b1;
+      finished_fflags_d[wb_head.slot] = flags_acc_q | wb_head.fflags;
+    end
+    if (disp_fire && disp_empty) begin
+      finished_d[disp_i.slot] = 1'b1;
+      finished_fflags_d[disp_i.slot] = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      finished_q <= '0;
+    end else begin
+      finished_q <= finished_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    finished_fflags_q <= finished_fflags_d;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       cpl_valid_q  <= 1'b0;
       cpl_slot_q   <= '0;
       cpl_fflags_q <= '0;
     end else begin
-      cpl_valid_q <= wb_completes || empty_retire;
-      if (wb_pop) begin
-        flags_acc_q <= wb_head.final_step ? '0 : flags_acc_q | wb_head.fflags;
-      end
-      if (wb_completes) begin
-        cpl_slot_q   <= wb_head.slot;
-        cpl_fflags_q <= flags_acc_q | wb_head.fflags;
-      end else if (empty_retire) begin
-        cpl_slot_q   <= order_slot;
-        cpl_fflags_q <= '0;
+      cpl_valid_q <= cpl_next;
+      if (cpl_next) begin
+        cpl_slot_q <= cpl_order_slot;
+        cpl_fflags_q <= cpl_head_finished ? finished_fflags_q[cpl_order_slot] :
+            (flags_acc_q | wb_head.fflags);
       end
     end
   end
@@ -598,7 +660,7 @@ module mvu_fma
                            disp_uop.vma, disp_uop.rs2, disp_uop.vxrm, disp_uop.mem,
                            disp_uop.rd_groups, disp_uop.wr_groups, disp_uop.vstart,
                            opnd_i.ctx[CTX_W-1:CtxFinal+1], order_count, wb_count,
-                           last_stage.step};
+                           cpl_order_count, last_stage.step};
 
   // Checks
 
@@ -617,9 +679,8 @@ module mvu_fma
   `MVU_ASSERT(DispSlotFree,
               disp_fire |-> !busy_q[disp_i.slot] || (cpl_valid_q && cpl_slot_q == disp_i.slot),
               clk_i, rst_ni)
-  `MVU_ASSERT(DispStepsFit,
-              disp_valid_i && !disp_entry.empty |-> disp_entry.final_step < StepW'(16), clk_i,
-              rst_ni)
+  `MVU_ASSERT(DispStepsFit, disp_valid_i && !disp_empty |-> disp_entry.final_step < StepW'(16),
+              clk_i, rst_ni)
   `MVU_ASSERT(DispWidthAgrees, disp_valid_i |-> disp_uop.eew_d == disp_entry.width, clk_i, rst_ni)
   `MVU_ASSERT(OrderNeverFull, disp_valid_i |-> order_push_ready, clk_i, rst_ni)
 
@@ -633,6 +694,17 @@ module mvu_fma
   `MVU_ASSERT(CreditCoversFlight, 32'(credit_q) + 32'(in_flight_q) + 32'(wb_count) == WB_DEPTH,
               clk_i, rst_ni)
   `MVU_ASSERT(WriteHasEnables, wr_valid_o |-> wr_o.be != '0 || wr_o.last, clk_i, rst_ni)
-  `MVU_ASSERT(StepInRange, order_valid && !head.empty |-> step <= head.final_step, clk_i, rst_ni)
+  `MVU_ASSERT(StepInRange, order_valid |-> step <= head.final_step, clk_i, rst_ni)
+  `MVU_ASSERT(CplOrderNeverFull, disp_valid_i |-> cpl_order_push_ready, clk_i, rst_ni)
+  `MVU_ASSERT(CplOrderWithinBusy, 32'(cpl_order_count) <= $countones(busy_q), clk_i, rst_ni)
+  `MVU_ASSERT(FinishedOnlyBusy, (finished_q & ~busy_q) == '0, clk_i, rst_ni)
+  `MVU_ASSERT(
+      StepCompletesHead,
+      wb_completes |-> cpl_order_valid && (cpl_head_finished || wb_head.slot == cpl_order_slot),
+      clk_i, rst_ni)
+  `MVU_ASSERT(FinishedNotInSteps, order_valid |-> !finished_q[order_slot], clk_i, rst_ni)
+  `MVU_COVER(EmptyWaitsForOlder, cpl_order_valid && !cpl_head_finished && finished_q != '0, clk_i,
+             rst_ni)
+  `MVU_COVER(StepWaitsForEmpty, wb_completes && cpl_head_finished, clk_i, rst_ni)
 
 endmodule

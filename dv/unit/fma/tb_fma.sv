@@ -105,6 +105,9 @@ module tb_fma;
   bit filter_widen_subnormal;
   bit filter_macc;
   bit rate_test;
+  bit empty_pattern;
+  int empty_run;
+  int empty_behind;
 
   // A test may take one part of the file, in blocks of PartLines lines
   localparam int PartLines = 1000;
@@ -121,6 +124,8 @@ module tb_fma;
   // image, filled at dispatch, so that instructions in flight need no
   // register allocation.
   insn_t slots[NUM_SLOTS];
+  longint slot_age[NUM_SLOTS];
+  longint insn_age;
   byte unsigned image[NUM_SLOTS][ImageBytes];
   int free_slots[$];
   int insns_made;
@@ -309,11 +314,16 @@ module tb_fma;
     insn_t insn;
     int emul, vlmax, per_reg, avail, vl, next_vec, regs[$], pick, base;
     bit mask_bits[MaxElems];
-    bit zero_vl, all_off;
+    bit zero_vl, all_off, long_insn, empty_insn;
     vec_t   v;
     longint junk;
 
-    avail = run_length(rate_test ? 1 : 64);
+    // The vl 0 pattern puts one to three empty instructions behind each
+    // LMUL 8 one
+    empty_insn = empty_pattern && empty_run > 0;
+    long_insn = empty_pattern && empty_run == 0;
+
+    avail = run_length(rate_test ? 1 : (long_insn ? MaxElems : 64));
     if (avail == 0) return 1'b0;
     v = pending[0];
 
@@ -326,14 +336,14 @@ module tb_fma;
     insn.scalar = !uses_a_vector(v.op) || ($urandom_range(99) < vf_pct);
 
     // Shape: destination EMUL, vl and mask
-    emul = rate_test ? 8 : (1 << $urandom_range(3));
+    emul = (rate_test || long_insn) ? 8 : (1 << $urandom_range(3));
     per_reg = VLEN / v.dst_w;
     vlmax = emul * per_reg;
 
     // A scalar form uses one vector for all its elements, so keep it short
-    if (insn.scalar && !rate_test) vlmax = per_reg;
-    zero_vl = !rate_test && ($urandom_range(99) < vl0_pct);
-    vl = zero_vl ? 0 : (rate_test ? vlmax : $urandom_range(vlmax, 1));
+    if (insn.scalar && !rate_test && !long_insn) vlmax = per_reg;
+    zero_vl = empty_insn || (!rate_test && !long_insn && $urandom_range(99) < vl0_pct);
+    vl = zero_vl ? 0 : ((rate_test || long_insn) ? vlmax : $urandom_range(vlmax, 1));
     insn.masked = !rate_test && $urandom_range(1);
     all_off = insn.masked && ($urandom_range(99) < vl0_pct);
     for (int i = 0; i < MaxElems; i++) begin
@@ -406,7 +416,18 @@ module tb_fma;
     uop.frm = frm_e'(v.rm);
     uop.lmul = vlmul_e'($clog2(emul));
 
+    if (vl == 0) begin
+      for (int other = 0; other < NUM_SLOTS; other++) begin
+        if (slots[other].valid) begin
+          empty_behind++;
+          break;
+        end
+      end
+    end
+    if (empty_pattern) empty_run = empty_insn ? empty_run - 1 : $urandom_range(3, 1);
+
     slots[slot] = insn;
+    slot_age[slot] = insn_age++;
     insns_made++;
     return 1'b1;
   endfunction
@@ -528,6 +549,10 @@ module tb_fma;
     if (!slots[slot].valid) begin
       fail($sformatf("completion of idle slot %0d", slot));
       return;
+    end
+    for (int other = 0; other < NUM_SLOTS; other++) begin
+      if (slots[other].valid && slot_age[other] < slot_age[slot])
+        fail($sformatf("slot %0d completed ahead of the older slot %0d", slot, other));
     end
     for (int i = 0; i < MaxElems; i++) begin
       if (slots[slot].active[i] && !slots[slot].written[i]) begin
@@ -708,6 +733,10 @@ module tb_fma;
     vl0_pct = 4;
     vf_pct = 30;
     insn_limit = 0;
+    empty_pattern = 1'b0;
+    empty_run = 0;
+    empty_behind = 0;
+    insn_age = 0;
     case (test_name)
       "vectors": ;
       "stall": begin
@@ -734,6 +763,15 @@ module tb_fma;
         wr_pct = 30;
         vl0_pct = 15;
         insn_limit = 2000;
+      end
+      // Completions in order behind LMUL 8 instructions, with the write port
+      // held back so that they stay in flight
+      "vl0_order": begin
+        disp_pct = 100;
+        wr_pct = 30;
+        vl0_pct = 0;
+        empty_pattern = 1'b1;
+        insn_limit = 400;
       end
       "widen_subnormal": filter_widen_subnormal = 1'b1;
       "rate": begin
@@ -825,6 +863,11 @@ module tb_fma;
         if (subnormal_in[rm] < 20 || subnormal_out[rm] < 5)
           reason = $sformatf("too few subnormal cases in rm %0d", rm);
       end
+    end
+    if (empty_pattern) begin
+      $display("%0d empty instructions dispatched behind an older one", empty_behind);
+      if (empty_behind < insn_limit / 4)
+        reason = $sformatf("only %0d empty instructions met an older one", empty_behind);
     end
     $display("checked %0d sets, %0d special", checked_sets, special_sets);
     if (checked_sets == 0) reason = "no vector was checked";
