@@ -803,14 +803,15 @@ widening operation runs as a single-width operation at the destination width
 on exactly widened operands. Only active body elements are written, and
 fflags and vxsat are the OR over exactly those elements.
 
-In ``mvu_ialu`` and ``mvu_fdiv`` an instruction with no active element (vl
-0, or a ``vmv<nr>r.v`` whose vstart is at or past vl) takes no step. It is
-marked finished at dispatch, and completions leave in dispatch order from a
-queue of slots, so it completes only after every older instruction of its
-unit. A last step that drains in the cycle in which such an instruction
-leaves is marked finished as well and completes one cycle later. Other
-instructions lose no step and no write cycle to it. Note that the
-scoreboard keeps the destination groups of an empty instruction until it
+In ``mvu_ialu``, ``mvu_imul``, ``mvu_fma`` and ``mvu_fdiv`` an instruction
+with no active element (vl 0, or a ``vmv<nr>r.v`` whose vstart is at or past
+vl) takes no step, and in ``mvu_imul`` and ``mvu_fma`` no write-back credit
+either. It is marked finished at dispatch, and completions leave in dispatch
+order from a queue of slots, so it completes only after every older
+instruction of its unit. A last step that drains in the cycle in which such
+an instruction leaves is marked finished as well and completes one cycle
+later. Other instructions lose no step and no write cycle to it. Note that
+the scoreboard keeps the destination groups of an empty instruction until it
 completes, so a later reader or writer of those groups also waits for the
 older instructions of the unit.
 

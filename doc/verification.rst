@@ -271,13 +271,15 @@ reduction or slide-up reading vs2 out of group order, and completions out of
 program order. It builds in about a minute, so the unit's mutants run
 against it.
 
-The testbenches of ``mvu_ialu`` and ``mvu_fdiv`` fail on a completion that
-leaves ahead of an older instruction of the unit. Their ``vl0_order`` tests
-follow each long instruction with one to three instructions that have no
-active element, with the write port held back in ``unit/ialu``, and the long
-instructions of ``unit/fdiv`` are divides and square roots at the largest
-LMUL. ``unit/ialu vl0_rate`` repeats the rate test with half of the adds
-empty, against the same bound on cycles per group written.
+The testbenches of ``mvu_ialu``, ``mvu_imul``, ``mvu_fma`` and ``mvu_fdiv``
+fail on a completion that leaves ahead of an older instruction of the unit.
+Their ``vl0_order`` tests follow each long instruction with one to three
+instructions that have no active element. The long instructions are divides
+at LMUL 8 in ``unit/imul``, operations on eight destination registers in
+``unit/fma``, and divides and square roots at the largest LMUL in
+``unit/fdiv``. The write port is held back in ``unit/ialu``, ``unit/imul``
+and ``unit/fma``. ``unit/ialu vl0_rate`` repeats the rate test with half of
+the adds empty, against the same bound on cycles per group written.
 
 The acceptance run is ``make fpvec`` (``dv/fpvec.sh``), outside CI. Every
 line of ``dv/unit/*/fpvec.list`` names a testbench, an operation, a format

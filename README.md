@@ -123,14 +123,15 @@ are scheduled (section "Results in detail") and how CI samples the FP vectors
 The verification plan (section "Results in detail") gives the build that each
 figure was measured on.
 
-The in-order completion of vl 0 instructions in `mvu_ialu` and `mvu_fdiv`
-and the removal of the unused `wr_credit` output of `mvu_vrf` came after
-these runs and change no datapath. The coverage, mutant and CI rows above
-and the synthesis rows of those three units below were not measured again
-on them, and of the formal tasks only the four of the register file's
-arbiters were run again, all passing. The four new cover properties of the
-ALU and the FP divide unit were reached in a partial coverage run of
-`unit/ialu vl0_order 1`, `unit/ialu random 1` and `unit/fdiv vectors 2`.
+The in-order completion of vl 0 instructions in `mvu_ialu`, `mvu_imul`,
+`mvu_fma` and `mvu_fdiv` and the removal of the unused `wr_credit` output of
+`mvu_vrf` came after these runs and change no datapath. The coverage, mutant
+and CI rows above and the synthesis rows of those five units below were not
+measured again on them, and of the formal tasks only the four of the
+register file's arbiters were run again, all passing. The four new cover
+properties of the ALU and the FP divide unit were reached in a partial
+coverage run of `unit/ialu vl0_order 1`, `unit/ialu random 1` and
+`unit/fdiv vectors 2`.
 
 ### Area and timing
 
@@ -245,9 +246,6 @@ the longer story where there is one.
 - An instruction with vl 0 holds its destination groups in the sequencer's
   scoreboard until it completes in order, so a later reader of those groups
   waits for every older instruction of its unit instead of chaining.
-- `mvu_imul` and `mvu_fma` can complete a vl 0 instruction ahead of older
-  instructions of the same unit, because they retire it as soon as it
-  reaches the head of their order queue.
 - The protocol models take a TLB request in the step that raises it and give
   each program at most one interrupt, so they cover no withdrawn request and
   cannot show a livelock under repeated kills.
