@@ -131,7 +131,10 @@ measured again on them, and of the formal tasks only the four of the
 register file's arbiters were run again, all passing. The four new cover
 properties of the ALU and the FP divide unit were reached in a partial
 coverage run of `unit/ialu vl0_order 1`, `unit/ialu random 1` and
-`unit/fdiv vectors 2`.
+`unit/fdiv vectors 2`, and the four of `mvu_imul` and `mvu_fma` in a
+partial run of `unit/imul random 1`, `unit/imul stream 1`, `unit/fma vl0 1`
+and `unit/fma write_last 1`. The FMA rate rows were measured again after the
+change to the multiplier and the FMA, with the same figures.
 
 ### Area and timing
 
