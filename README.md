@@ -123,10 +123,11 @@ are scheduled (section "Results in detail") and how CI samples the FP vectors
 The verification plan (section "Results in detail") gives the build that each
 figure was measured on.
 
-The in-order completion of vl 0 instructions in `mvu_ialu` and `mvu_fdiv`
-and the removal of the unused `wr_credit` output of `mvu_vrf` came after
-the coverage, mutant and CI runs of the rows above. The synthesis rows of
-those three units below were measured again on them.
+The in-order completion of vl 0 instructions in `mvu_ialu`, `mvu_imul`,
+`mvu_fma` and `mvu_fdiv` and the removal of the unused `wr_credit` output of
+`mvu_vrf` came after the coverage, mutant and CI runs of the rows above. The
+FMA rate rows were measured again after them, with the same figures, and so
+were the synthesis rows of those units below.
 
 ### Area and timing
 
@@ -241,9 +242,6 @@ the longer story where there is one.
 - An instruction with vl 0 holds its destination groups in the sequencer's
   scoreboard until it completes in order, so a later reader of those groups
   waits for every older instruction of its unit instead of chaining.
-- `mvu_imul` and `mvu_fma` can complete a vl 0 instruction ahead of older
-  instructions of the same unit, because they retire it as soon as it
-  reaches the head of their order queue.
 - The protocol models take a TLB request in the step that raises it and give
   each program at most one interrupt, so they cover no withdrawn request and
   cannot show a livelock under repeated kills.
