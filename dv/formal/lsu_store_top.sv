@@ -6,22 +6,26 @@ module lsu_store_top
     parameter int unsigned ISSUE_DEPTH = 2,
     parameter int unsigned MAX_BEATS   = 4
 ) (
-    input logic                      clk_i,
-    input logic                      rst_ni,
-    input flush_t                    flush,
-    input logic                      run_valid,
-    input mem_txn_t                  run,
-    input logic                      move_gate,
-    input logic                      cpl_gate,
-    input logic                      sd_rq_ready,
-    input logic                      sd_opnd_gate,
-    input logic                      aw_ready,
-    input logic                      w_ready,
-    input logic                      b_valid,
-    input logic                      watch_pick,
-    input logic     [   PADDR_W-1:0] watch_addr,
-    input logic     [VRF_BYTE_W-1:0] watch_byte,
-    input logic     [           7:0] watch_data
+    input logic                       clk_i,
+    input logic                       rst_ni,
+    input flush_t                     flush,
+    input logic                       run_valid,
+    input mem_txn_t                   run,
+    input logic                       move_gate,
+    input logic                       cpl_gate,
+    input logic                       sd_rq_ready,
+    input logic                       sd_opnd_gate,
+    input logic     [MASK_STEP_W-1:0] sd_mask,
+    input logic                       aw_ready,
+    input logic                       w_ready,
+    input logic                       b_valid,
+    input logic     [            1:0] b_resp,
+    input logic                       watch_pick,
+    input logic     [    PADDR_W-1:0] watch_addr,
+    input logic     [ VRF_BYTE_W-1:0] watch_byte,
+    input logic     [            7:0] watch_data,
+    input logic     [ ELEM_IDX_W-1:0] watch_elem,
+    input logic                       watch_active
 );
 
   logic started_q = 1'b0;
@@ -55,8 +59,11 @@ module lsu_store_top
   end
 
   assign move_grant = move_req && move_gate && !flush.valid;
-  assign cpl_grant = cpl_req && cpl_gate;
-  assign b = '0;
+  assign cpl_grant  = cpl_req && cpl_gate;
+  always_comb begin
+    b = '0;
+    b.resp = b_resp;
+  end
 
   mvu_lsu_store #(
       .RUN_DEPTH  (RUN_DEPTH),
@@ -129,26 +136,35 @@ module lsu_store_top
       .axi_w_o       (w),
       .axi_b_valid_i (b_valid),
       .axi_b_ready_o (b_ready),
+      .axi_b_i       (b),
+      .err_valid_o   (err_valid),
+      .err_addr_o    (err_addr),
       .watch_pick_i  (watch_pick),
       .watch_addr_i  (watch_addr),
       .watch_byte_i  (watch_byte),
-      .watch_data_i  (watch_data)
+      .watch_data_i  (watch_data),
+      .watch_elem_i  (watch_elem),
+      .watch_active_i(watch_active)
   );
 
   // Watched byte fixed for the whole trace
   logic [PADDR_W-1:0] watch_addr_q;
   logic [VRF_BYTE_W-1:0] watch_byte_q;
   logic [7:0] watch_data_q;
+  logic [ELEM_IDX_W-1:0] watch_elem_q;
+  logic watch_active_q;
   logic watch_same;
 
   always_ff @(posedge clk_i) begin
-    watch_addr_q <= watch_addr;
-    watch_byte_q <= watch_byte;
-    watch_data_q <= watch_data;
+    watch_addr_q   <= watch_addr;
+    watch_byte_q   <= watch_byte;
+    watch_data_q   <= watch_data;
+    watch_elem_q   <= watch_elem;
+    watch_active_q <= watch_active;
   end
 
   assign watch_same = watch_addr == watch_addr_q && watch_byte == watch_byte_q &&
-      watch_data == watch_data_q;
+      watch_data == watch_data_q && watch_elem == watch_elem_q && watch_active == watch_active_q;
 
   always_comb begin
     if (started_q) begin
@@ -158,7 +174,8 @@ module lsu_store_top
   end
 
   // Runs are held until taken unless their store is flushed, and stay small,
-  // in an 8 KiB space and inside the register group they name
+  // in an 8 KiB space and inside the register group they name. The checker
+  // keeps segment runs inside the groups of their fields.
   logic held_q;
   mem_txn_t held_run_q;
   logic [VRF_BYTE_W:0] run_end, vreg_base;
@@ -166,10 +183,11 @@ module lsu_store_top
 
   assign run_end = {1'b0, run.vrf_byte} + (VRF_BYTE_W + 1)'(run.nbytes);
   assign vreg_base = (VRF_BYTE_W + 1)'({run.vreg, 6'b0});
-  assign run_fits = run.store && !run.masked && run.nbytes <= TXN_BYTES_W'(64) &&
+  assign run_fits = run.store && run.nbytes <= TXN_BYTES_W'(64) &&
       run.addr[PADDR_W-1:13] == '0 && run.addr[12:0] + 14'(run.nbytes) <= 14'(1 << 13) &&
-      {1'b0, run.vrf_byte} >= vreg_base && run_end <= vreg_base + (VRF_BYTE_W + 1)'(512) &&
-      run_end <= (VRF_BYTE_W + 1)'(NUM_GROUPS * GROUP_BYTES);
+      (run.seg || ({1'b0, run.vrf_byte} >= vreg_base &&
+                   run_end <= vreg_base + (VRF_BYTE_W + 1)'(512) &&
+                   run_end <= (VRF_BYTE_W + 1)'(NUM_GROUPS * GROUP_BYTES)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -192,11 +210,16 @@ module lsu_store_top
   end
 
   // Register file: store data comes back in request order, two at most
-  // held, zero except for the watched byte
+  // held, zero except for the watched byte. Mask bits are free but for the
+  // watched element's.
   localparam int unsigned OpndHeld = 2;
   logic [CTX_W-1:0] opnd_ctx_q[OpndHeld];
   logic [SLOT_W-1:0] opnd_slot_q[OpndHeld];
   logic [GROUP_IDX_W-1:0] opnd_group_q[OpndHeld];
+  logic [ELEM_IDX_W-1:0] opnd_base_q[OpndHeld];
+  logic [ELEM_IDX_W-1:0] watch_step;
+
+  assign watch_step = watch_elem - opnd_base_q[0];
   logic [1:0] opnd_count_q;
   logic opnd_push, opnd_pop;
 
@@ -208,7 +231,10 @@ module lsu_store_top
     sd_opnd = '0;
     sd_opnd.slot = opnd_slot_q[0];
     sd_opnd.ctx = opnd_ctx_q[0];
-    sd_opnd.mask = '1;
+    sd_opnd.mask = sd_mask;
+    if (watch_elem >= opnd_base_q[0] && watch_step < ELEM_IDX_W'(MASK_STEP_W)) begin
+      sd_opnd.mask[watch_step[$clog2(MASK_STEP_W)-1:0]] = watch_active;
+    end
     if (opnd_group_q[0] == watch_byte[VRF_BYTE_W-1:5]) sd_opnd.a[8*watch_byte[4:0]+:8] = watch_data;
   end
 
@@ -219,17 +245,20 @@ module lsu_store_top
         opnd_ctx_q[index]   <= '0;
         opnd_slot_q[index]  <= '0;
         opnd_group_q[index] <= '0;
+        opnd_base_q[index]  <= '0;
       end
     end else begin
       if (opnd_pop) begin
         opnd_ctx_q[0]   <= opnd_ctx_q[1];
         opnd_slot_q[0]  <= opnd_slot_q[1];
         opnd_group_q[0] <= opnd_group_q[1];
+        opnd_base_q[0]  <= opnd_base_q[1];
       end
       if (opnd_push) begin
         opnd_ctx_q[1'(opnd_count_q-2'(opnd_pop))]   <= sd_rq.ctx;
         opnd_slot_q[1'(opnd_count_q-2'(opnd_pop))]  <= sd_rq.slot;
         opnd_group_q[1'(opnd_count_q-2'(opnd_pop))] <= sd_rq.a.group;
+        opnd_base_q[1'(opnd_count_q-2'(opnd_pop))]  <= sd_rq.mask_base;
       end
       opnd_count_q <= opnd_count_q + 2'(opnd_push) - 2'(opnd_pop);
     end
