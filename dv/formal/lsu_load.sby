@@ -5,14 +5,18 @@ bmc_seg_full
 cover_seg_full
 
 [options]
+# Cover traces are kept only as witness files, because their VCD takes
+# minutes to write
 bmc: mode bmc
 bmc: depth 10
 cover: mode cover
 cover: depth 11
+cover: vcd off
 bmc_seg_full: mode bmc
 bmc_seg_full: depth 14
 cover_seg_full: mode cover
 cover_seg_full: depth 14
+cover_seg_full: vcd off
 
 [engines]
 smtbmc bitwuzla

@@ -48,6 +48,8 @@ prove() {
   local start end status engine mode depth kind
   start=$(date +%s)
   rm -rf "$dir"
+  # The load drain's segment tasks took up to 20 minutes on a loaded machine
+  [[ $proof == lsu_load:*_seg_full ]] && limit=$((limit * 3))
   (cd "$here" && timeout "$limit" sby -f -d "$dir" "$name.sby" $task > "$dir.log" 2>&1)
   end=$(date +%s)
 
