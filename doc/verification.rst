@@ -360,16 +360,16 @@ cycles from reset breaks a claim. It says nothing about longer traces, so
 for these two the depth is part of the result. Every proof has a cover
 task, a bounded search that must reach a few named events (a kill that cuts
 the retire table, a read held back by an older write), so a proof whose
-assumptions rule out all traffic fails. The cover task of ``lsu_load`` is
-slow and runs only with ``FORMAL_FULL=1``. A task that ends without a verdict,
-including one stopped by the 600-second limit, fails. Tasks at the shipped
+assumptions rule out all traffic fails. A task that ends without a verdict,
+including one stopped by the 600-second limit (1,800 seconds for the
+segment tasks of ``lsu_load``), fails. Tasks at the shipped
 size of a block that is proved smaller by default take several minutes each,
 so they run only with ``make formal FORMAL_FULL=1`` and are listed as skipped
 otherwise. On two cores of a machine loaded well past its core count,
-``make formal`` took 239 seconds for its 17 tasks, of which the two memory
-checks took 115 and 81 seconds. Before they were added it took 172 seconds
-for 14 tasks on such a machine, and ``make formal FORMAL_FULL=1`` 430
-seconds for 16 (not run again since).
+``make formal`` took 483 seconds for its 18 tasks, of which the bounded
+memory checks ``lsu_load:bmc`` and ``lsu_store:bmc`` took 208 and 276
+seconds and their cover tasks 118 and 26. ``make formal FORMAL_FULL=1`` was
+last run on an earlier set of 16 tasks, in 430 seconds.
 
 .. list-table::
    :header-rows: 1
@@ -430,41 +430,67 @@ seconds for 16 (not run again since).
      - ``mvu_lsu_load`` with its read side and merge stage, followed through
        one watched register byte. The run that covers it is picked at
        intake, and memory reads zero except at the address that run names
-       for it. The byte reaches exactly one register write of that run's
-       load, carrying the memory byte, never before its run is taken, before
-       the load completes and ahead of every write of a younger load. A
-       write enables a byte only when a run of its load covers it, and every
-       register write is a full-group write of a live load that has made its
-       first move, never of a flushed load and never in its flush cycle.
+       for it. A plain run puts its bytes on consecutive register bytes. A
+       unit-stride segment run spreads its field elements over the register
+       groups of its fields, so the checker finds the byte from its field,
+       segment and lane. The byte reaches exactly one register write of that
+       run's load, carrying the memory byte, never before its run is taken,
+       before the load completes and ahead of every write of a younger load.
+       If the load is masked and the byte's element is off, no write enables
+       it. A write enables a byte only when a run of its load covers it, and
+       every register write is a full-group write of a live load that has
+       made its first move, never of a flushed load and never in its flush
+       cycle. An R beat with SLVERR or DECERR raises the error output in its
+       transfer cycle, and in the next cycle the error address is the
+       address of that beat's AR.
      - 4 ids, 4 buffer slots, 2 runs, bursts of up to 2 beats, runs of up
-       to 64 bytes in 8 KiB, no unit-stride segment runs
-     - bounded, 10
+       to 64 bytes in 8 KiB. With ``FORMAL_FULL=1``, segment runs alone
+       with 2 ids, 2 buffer slots and runs of up to 32 bytes.
+     - bounded, 10 (``bmc``), which holds a whole load (step 9), and 14
+       (``bmc_seg_full``), which holds a whole segment load (step 13)
    * - ``lsu_store``
      - ``mvu_lsu_store`` with its beat stage, followed through one watched
        memory byte that exactly one run covers. The register file returns
-       zero except at the register byte that run names. The byte leaves in
-       exactly one W beat, with its strobe and that register byte, only
-       while its store is live and has made its first move, and before the
-       store completes. Its AW has gone out by the time the first burst of
-       any younger store is granted. Every AW uses id 0 with size 5, INCR and no 4 KiB
-       crossing, at most 16 bursts are unanswered, and each W beat belongs
-       to a burst already sent, with ``last`` on its final beat.
+       zero except at the register byte that run names, found for a segment
+       run as on the load side. The byte leaves in exactly one W beat, with
+       its strobe and that register byte, only while its store is live and
+       has made its first move, and before the store completes. If the store
+       is masked and the byte's element is off, no beat sets its strobe. Its
+       AW has gone out by the time the first burst of any younger store is
+       granted. Every AW uses id 0 with size 5, INCR and no 4 KiB crossing,
+       and stays unchanged until taken, and at most 16 bursts are
+       unanswered. Each W beat belongs to a burst already sent or to the one
+       presented on AW, with ``last`` on its final beat. A B response with
+       SLVERR or DECERR raises the error output in its transfer cycle, with
+       the address of the oldest unanswered burst.
      - 2 runs, 2 issue entries, bursts of up to 2 beats, runs of up to 64
        bytes in 8 KiB
-     - bounded, 7
+     - bounded, 7, which holds a whole store (step 5)
 
-The memory checks are shallow. A load taken in the first cycle after reset
-makes its first register write at step 9, so the ``lsu_load`` depth of 10
-covers the drain of one load into its first writes and little more. Its
-cover task finds the watched byte written and its load completing at step
-9, and a younger load writing behind it at step 10. It takes about two
-minutes, so it runs with ``FORMAL_FULL=1`` only. A store's first W beat
-leaves at step 5, and the ``lsu_store`` cover task finds the watched byte
-sent, its store completing and a younger store's first burst. Deeper
-checks did not finish in time. Step 10 of the load check ran for five
-minutes on SMT and two on ABC's ``bmc3`` without an answer, and step 7 of
-the store check for two minutes on SMT. We think the cause is that the
-watched byte's lane and the rotation of each run are both free.
+The memory checks are shallow, and each depth is chosen so that one whole
+instruction fits. A plain load taken in the first cycle after reset makes
+its first register write at step 9. The ``lsu_load`` cover task finds the
+watched byte written and its load completing at step 9, and a younger load
+writing behind it at step 10, so the depth of 10 holds one whole load and
+little more. A segment load is four cycles slower, because its elements go
+through the field buffer one a cycle before its groups leave. Its first
+group is written at step 12 and it completes at step 13, so ``bmc`` sees
+segment runs taken, asked for and read, but never written. The segment
+tasks take segment runs alone at depth 14, where ``cover_seg_full`` finds a
+watched segment byte written at step 12 and its load completing at step 13.
+On a machine loaded well past its core count ``bmc_seg_full`` took 1,143
+seconds (614 of CPU) and ``cover_seg_full`` reached its last cover after
+577 seconds, so the formal runner gives these two three times the
+limit. A store's
+first W beat leaves at step 5, and the ``lsu_store`` cover task finds a
+younger store's first burst at step 3 and the watched byte sent and its
+store completing at step 5, so the depth of 7 holds one whole store of one
+beat.
+
+Deeper checks did not finish in time. Step 10 of the plain load check ran
+for four and a half minutes and step 7 of the store check for six without
+an answer. We think the cause is that the watched byte's lane and the
+rotation of each run are both free.
 
 The arbiters grant the oldest slot first, with a yielding requester behind
 every other and the lower requester index on a tie. We prove two bounds. The
@@ -496,25 +522,35 @@ and that the drain takes only written slots.
 The two memory harnesses take their runs as ``mvu_lsu_addr`` gives them. A
 first run opens an instruction on a slot that is free, the other runs
 continue the open one, and a run is held until taken unless its instruction
-is flushed. Runs have at most 64 bytes, lie in the lowest 8 KiB and stay
-within the register group they name, and at most one run of an instruction
-covers the watched register byte (one run in the whole trace covers the
-watched memory byte of a store). ``mvu_seq`` flushes only slots that have
-not moved, and ``mvu_lsu_data`` grants a move only when asked and never in
-the flush cycle. The register file returns permissions and store data in
+is flushed. A run of no bytes is the last of its instruction. Runs have at
+most 64 bytes, lie in the lowest 8 KiB and stay within the register group
+they name, and at most one run of an instruction covers the watched register
+byte (one run in the whole trace covers the watched memory byte of a store).
+The runs of an instruction agree on the mask, the element width and whether
+they are segment runs, and every run into one register group names the same
+register, so each byte has one element index. A segment run holds whole
+field elements inside its fields' register groups, with the register layout
+of its instruction. It starts at field 0 of a segment or where the previous
+run of its instruction stopped, and skips only whole segments, as
+``mvu_lsu_addr`` ends its runs at a page, after 16 lines and before an
+inactive segment. ``mvu_seq`` flushes only slots that have not moved, and
+``mvu_lsu_data`` grants a move only when asked and never in the flush
+cycle. The register file returns permissions and store data in
 request order, holds at most three permissions or two store operands per
-requester, never takes a request in its slot's flush cycle, and sets every
-mask bit. The memory answers only bursts it was sent, R beats in burst order
-per id with ``last`` on the final one and OKAY responses. The load side sees
-no stores and the store side no loads.
+requester and never takes a request in its slot's flush cycle. Its mask
+bits are free, except that the watched element's bit is fixed for the
+trace. The memory answers only bursts it was sent, R beats in burst order
+per id with ``last`` on the final one, and any response on R and B. The
+load side sees no stores and the store side no loads.
 
-So the proofs leave out masked-off elements, error responses, the ordering
-between loads and stores, and W beats presented ahead of their AW, which
-AXI allows but this design never does. They also say nothing beyond their
-depth. The ``unit/lsu`` testbench binds both checkers with the watched byte
-switched off, so there the rules above and the claims on slots, moves,
-bursts and responses are checked, and the data is left to the testbench's
-own comparison with the reference model.
+So the proofs leave out the ordering between loads and stores, and W beats
+that come before their AW is presented. AXI allows such beats and the store
+checker fails on them, but this design never sends one. They also say
+nothing beyond their depth, and in CI nothing about the register writes of
+segment loads. The ``unit/lsu`` testbench binds both checkers with the
+watched byte switched off, so there the rules above and the claims on
+slots, moves, bursts, responses and errors are checked, and the data is
+left to the testbench's own comparison with the reference model.
 
 Make targets
 ============
