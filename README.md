@@ -97,7 +97,7 @@ and runs it.
 | `make elab` | Yosys reads the whole design as synthesis does and fails on a latch, a combinational loop, an undriven bit or a multiply driven net, also after the coarse passes and on the flattened design |
 | `make test` | every line of `dv/tests.list`; prints `N passed, N failed` |
 | `make coverage` | `make test` built with line, branch and user coverage; fails below 90% lines or branches per unit or for the block, on an unreached cover point or on a failing test (exclusions in `dv/coverage_exclude.txt`) |
-| `make formal` | SymbiYosys proofs of the FIFO, the retire table, the sequencer's scoreboard and pre-pass rule, the register file's arbiters, the load path's read ids and reorder buffer, the drain of loaded data into register writes and the store side; `FORMAL_FULL=1` adds the sequencer at full size and the load drain's full cover |
+| `make formal` | SymbiYosys proofs of the FIFO, the retire table, the sequencer's scoreboard and pre-pass rule, the register file's arbiters, the load path's read ids and reorder buffer, the drain of loaded data into register writes and the store side; `FORMAL_FULL=1` adds the sequencer at full size and the load drain's segment tasks |
 | `make mutants` | planted faults of the units in `dv/mutants/ci_units` against their tests |
 | `make fpvec` | the FP acceptance run through the FMA, FP divide and reduction adder testbenches, `FPVEC_COUNT` sets per operation, format and rounding mode (one million by default), outside CI |
 | `make long` | each random top-level test once for `LONG_CYCLES` cycles (200,000 by default), outside CI |
@@ -141,7 +141,7 @@ the register header for software in `sw/mvu_csr.h`.
 | FP divide unit acceptance run, one million sets per operation, format and rounding mode | no mismatch, at least 30% special | 0 mismatches in 258,000,000 sets over 258 combinations, 36.0% special (at least 35.0% in each) | `make fpvec` with `FPVEC_BENCHES=fdiv` |
 | line and branch coverage of the RTL over the test list | 90% per unit and for the block | block 99.7% lines, 99.5% branches; lowest unit `mvu_vrf` 96.7% lines, 95.1% branches | `make coverage` |
 | cover points (cover properties and covergroup bins) | every point reached | 55 of 55 properties, 218 of 218 bins | `make coverage` |
-| formal proofs | every task proved | 17 of 17 (3 more tasks run only with `FORMAL_FULL=1`) | `make formal` |
+| formal proofs | every task proved | 18 of 18 (4 more tasks run only with `FORMAL_FULL=1`) | `make formal` |
 | protocol models on the registered kill, commit and pre-pass rules | no counterexample | none (message model 106,674 states, memory-path model 57,303 states); each of the six decision variants gives its expected counterexample | `make model` |
 | mutants M02 and M09, equivalence with the design | proved equivalent or killed | both proved equivalent on this RTL (995 and 33 partitions) | `dv/mutants/prove.sh` |
 | top-level testbench speed | none | 20,936 cycles in 5.9 s of CPU (about 3,500 cycles per CPU-second, on a machine shared with other runs) | `make test` (`top/top random 1`) |
@@ -298,20 +298,19 @@ Each line is a known gap of this build and its reason.
   half-adder cells that the slow-corner ones lack (STA-1111 warnings), so
   fast-corner timing of those cells may be off.
 - The proofs of the load drain and the store side are bounded at depths 10
-  and 7, which reach one load's first register writes and a store's first W
-  beat. They leave out unit-stride segment runs. With them the load drain
-  proof fails at step 7 on `ByteBeforeCompletion`; its watched-byte checker
-  places a run's bytes in one register group while a segment run spreads
-  them over several, and the counterexample was not analysed further.
-  Segment data is checked in simulation against the reference model. The
-  proofs also leave out masked writes, error responses, the ordering between
-  loads and stores and W beats sent ahead of their AW. The arbiters'
-  absolute bound holds only for the oldest bid of a bank; younger bids can
-  wait without bound behind older traffic. The pre-pass rule is proved for
-  compute writes only, since memory writes are not gated by `mvu_seq`. The
-  sequencer and the load path's read side are proved at reduced size in CI
-  (full-size sequencer and the load drain's full cover with
-  `make formal FORMAL_FULL=1`).
+  and 7, which hold one whole plain load and one whole store of one beat. A
+  segment load is first written at step 12, so in CI the load drain proof
+  says nothing about the register writes of segment loads. Its segment
+  tasks at depth 14 run only with `FORMAL_FULL=1`, with a limit of 1,800 s
+  (`bmc_seg_full` took 1,143 s on a loaded machine). The proofs leave out
+  the ordering between loads and stores, and the store checker fails on W
+  beats that come before their AW is presented, which AXI allows but the
+  design never does. The arbiters' absolute bound holds only for the oldest
+  bid of a bank; younger bids can wait without bound behind older traffic.
+  The pre-pass rule is proved for compute writes only, since memory writes
+  are not gated by `mvu_seq`. The sequencer and the load path's read side
+  are proved at reduced size in CI (full-size sequencer and the load
+  drain's segment tasks with `make formal FORMAL_FULL=1`).
 - The netlist test runs only `top/top smoke 1` on the whole netlist, which
   uses no arithmetic unit but the integer ALU. The in-place cell translation
   of `make netlist-test` is checked by passing runs and one planted netlist
