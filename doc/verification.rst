@@ -478,8 +478,8 @@ group is written at step 12 and it completes at step 13, so ``bmc`` sees
 segment runs taken, asked for and read, but never written. The segment
 tasks take segment runs alone at depth 14, where ``cover_seg_full`` finds a
 watched segment byte written at step 12 and its load completing at step 13.
-On a machine loaded well past its core count ``bmc_seg_full`` took 1,143
-seconds (614 of CPU) and ``cover_seg_full`` 355 seconds (134 of CPU), so
+On a machine loaded well past its core count ``bmc_seg_full`` took 1,214
+seconds (587 of CPU) and ``cover_seg_full`` 355 seconds (134 of CPU), so
 the formal runner gives these two three times the limit. A store's
 first W beat leaves at step 5, and the ``lsu_store`` cover task finds a
 younger store's first burst at step 3 and the watched byte sent and its

@@ -302,7 +302,7 @@ Each line is a known gap of this build and its reason.
   segment load is first written at step 12, so in CI the load drain proof
   says nothing about the register writes of segment loads. Its segment
   tasks at depth 14 run only with `FORMAL_FULL=1`, with a limit of 1,800 s
-  (`bmc_seg_full` took 1,143 s on a loaded machine). The proofs leave out
+  (`bmc_seg_full` took 1,214 s on a loaded machine). The proofs leave out
   the ordering between loads and stores, and the store checker fails on W
   beats that come before their AW is presented, which AXI allows but the
   design never does. The arbiters' absolute bound holds only for the oldest
