@@ -75,7 +75,7 @@ installs the packages (rumur and device-tree-compiler as well) and runs
 | `make elab` | Yosys reads the whole design as synthesis does and fails on a latch, a combinational loop, an undriven bit or a multiply driven net, also after the coarse passes and on the flattened design |
 | `make test` | every line of `dv/tests.list`; prints `N passed, N failed` |
 | `make coverage` | `make test` built with line, branch and user coverage; fails below 90% lines or branches per unit or for the block, on an unreached cover point or on a failing test (exclusions in `dv/coverage_exclude.txt`) |
-| `make formal` | SymbiYosys proofs of the FIFO, the retire table, the sequencer's scoreboard and pre-pass rule, the register file's arbiters, the load path's read ids and reorder buffer, the drain of loaded data into register writes and the store side; `FORMAL_FULL=1` adds the sequencer at full size and the load drain's full cover |
+| `make formal` | SymbiYosys proofs of the FIFO, the retire table, the sequencer's scoreboard and pre-pass rule, the register file's arbiters, the load path's read ids and reorder buffer, the drain of loaded data into register writes and the store side; `FORMAL_FULL=1` adds the sequencer at full size and the load drain's segment tasks |
 | `make mutants` | planted faults of the units in `dv/mutants/ci_units` against their tests |
 | `make fpvec` | the FP acceptance run through the FMA, FP divide and reduction adder testbenches, `FPVEC_COUNT` sets per operation, format and rounding mode (one million by default), outside CI |
 | `make long` | each random top-level test once for `LONG_CYCLES` cycles (200,000 by default), outside CI |
@@ -113,7 +113,7 @@ are scheduled (section "Results in detail") and how CI samples the FP vectors
 | FP divide unit acceptance run, one million sets per operation, format and rounding mode | no mismatch, at least 30% special | 0 mismatches in 258,000,000 sets over 258 combinations, 36.0% special (at least 35.0% in each) | `make fpvec` with `FPVEC_BENCHES=fdiv` |
 | line and branch coverage of the RTL over the test list | 90% per unit and for the block | block 99.7% lines, 99.5% branches; lowest unit `mvu_vrf` 96.7% lines, 95.1% branches | `make coverage` |
 | cover points (cover properties and covergroup bins) | every point reached | 55 of 55 properties, 218 of 218 bins | `make coverage` |
-| formal proofs | every task proved | 17 of 17 (3 more tasks run only with `FORMAL_FULL=1`) | `make formal` |
+| formal proofs | every task proved | 18 of 18 (4 more tasks run only with `FORMAL_FULL=1`) | `make formal` |
 | protocol models on the registered kill, commit and pre-pass rules | no counterexample | none (message model 106,674 states, memory-path model 57,303 states); each of the six decision variants gives its expected counterexample | `make model` |
 | mutants M02 and M09, equivalence with the design | proved equivalent or killed | both proved equivalent on this RTL (995 and 33 partitions) | `dv/mutants/proofs/prove.sh` |
 | top-level testbench speed | none | 20,936 cycles in 5.9 s of CPU (about 3,500 cycles per CPU-second, on a machine shared with other runs) | `make test` (`top/top random 1`) |
@@ -211,9 +211,15 @@ the longer story where there is one.
   the fast-corner Liberty files have arcs on them that the slow-corner ones
   lack (STA-1111 warnings).
 - The proofs of the load drain and the store side are bounded at depths 10
-  and 7 and leave out unit-stride segment runs, because deeper checks did not
-  finish in time and with segment runs the load drain proof fails on a
-  counterexample that was not analysed further.
+  and 7, which hold one whole plain load and one whole store of one beat, so
+  in CI they check no register write of a segment load (first written at
+  step 12). The segment tasks at depth 14 run with `FORMAL_FULL=1` only,
+  because `bmc_seg_full` took 1,214 s on a loaded machine.
+- The memory proofs leave out the ordering between loads and stores, and the
+  store checker refuses W beats sent before their AW is presented, which
+  AXI allows but the design never does.
+- The arbiters' absolute bound holds only for the oldest bid of a bank,
+  because younger bids can wait behind older traffic without bound.
 - The netlist test runs only `top/top smoke 1` on the whole netlist, which
   uses no arithmetic unit but the integer ALU, and its in-place cell
   translation is checked by passing runs and one planted fault, not by an
