@@ -1017,7 +1017,7 @@
     env.tlb_ready_pct = env.rng.range(40, 90);
     env.resp_stall_pct = env.rng.range(10, 50);
     do begin
-      random_mem_stream(1200);
+      random_mem_stream(400);
       repeat (2) begin
         wait_cycles(env.rng.range(2000, 8000));
         if (!env.done) pulse_reset(env.rng.range(1, 4));

@@ -460,8 +460,8 @@
   endtask
 
   // Ordered reductions over NaN payloads, quiet and signaling, and over
-  // signed zeros, at every FP SEW in every rounding mode. The unordered
-  // sums and min and max take the same operands.
+  // signed zeros, at every FP SEW, the zeros in every rounding mode. The
+  // unordered sums and min and max take the same operands.
   task automatic test_perm_fred_nan();
     /*verilator no_inline_task*/
     int sews[3] = '{16, 32, 64};
@@ -477,6 +477,8 @@
         bit [63:0] starts[$];
         int spot = env.rng.range(0, count - 1);
         int inactive[$];
+        bit [2:0] first;
+        bit [2:0] last;
 
         // Elements in v8, starts in v9 (SEW) and v10 (2 x SEW)
         for (int e = 0; e < count; e++) begin
@@ -516,7 +518,12 @@
         for (int e = 0; e < count; e++) if (e != spot) inactive.push_back(e);
         perm_mask_load(0, inactive);
 
-        for (bit [2:0] frm = 0; frm <= 4; frm++) begin
+        // A NaN result is the same in every rounding mode, so each NaN
+        // pattern runs in one mode, a different one per SEW. The zero
+        // patterns, whose sign depends on the mode, run in all five.
+        first = pattern < 3 ? 3'd0 : 3'((pattern + s) % 5);
+        last = pattern < 3 ? 3'd4 : first;
+        for (bit [2:0] frm = first; frm <= last; frm++) begin
           set_config(count, sew, 0);
           foreach (names[k]) begin
             bit wide = k >= 4;
