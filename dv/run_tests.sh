@@ -4,6 +4,14 @@ set -u
 list=${1:?test list}
 build=${BUILD:-build}/tests
 jobs=${JOBS:-$(nproc)}
+# Under a parent make the schedule takes its job slots from the parent's
+# jobserver, and only the bench builds are spread by the parent's job count
+jobserver=0
+if [[ ${MAKEFLAGS:-} == *--jobserver-auth=* ]]; then
+  jobserver=1
+  [[ $MAKEFLAGS =~ (^| )-j([0-9]+) ]] && jobs=${BASH_REMATCH[2]}
+fi
+export jobserver
 known=${KNOWN:-dv/known_failures.txt}
 limit=${TIMEOUT:-300}
 mkdir -p "$build"
@@ -22,15 +30,35 @@ coroutines = $(shell grep -s -l -m 1 '^VlCoroutine' $*.cpp)
 %.o: override VK_PCH_I_FAST = $(if $(coroutines),,$(CFG_CXXFLAGS_PCH_I) $(VM_PREFIX)__pch.h.fast)
 EOF
 
-build_bench() {
-  local bench=$1 out=$2 opt_mk=$3 threads=$4
-  local name=${bench##*/} start=$SECONDS
-  verilator --binary --timing --assert -j "$threads" -Wno-fatal -Wno-lint -Wno-style \
+# The Verilator runtime compiles the same in every bench, so ccache serves
+# it after the first
+if command -v ccache > /dev/null; then
+  export OBJCACHE=ccache CCACHE_DIR=$(cd "$build" && pwd)/ccache CCACHE_BASEDIR=$PWD
+  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+fi
+
+# Wall and CPU seconds of a command, the CPU time of all its processes
+TIMEFORMAT='%0R %0U %0S'
+export TIMEFORMAT
+
+# The C++ of a bench is compiled by a make of its own, so under a jobserver
+# the top-level bench spreads over every free job slot
+verilate_bench() {
+  local bench=$1 out=$2 opt_mk=$3 threads=$4 name=${1##*/} slots=(-j "$4")
+  [ "$jobserver" = 1 ] && slots=()
+  verilator --main --exe --timing --assert -j "$threads" -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique --output-groups 0 \
-    -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2 -f $opt_mk" \
-    -f "dv/$bench/$name.f" --top-module "tb_$name" -Mdir "$out/$name" \
-    -o "tb_$name" > "$out/$name.build.log" 2>&1 || return
-  echo "build time $bench: $((SECONDS - start)) s"
+    -f "dv/$bench/$name.f" --top-module "tb_$name" -Mdir "$out/$name" -o "tb_$name" &&
+    make --no-print-directory "${slots[@]}" -C "$out/$name" -f "Vtb_$name.mk" -f "$opt_mk" \
+      OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2
+}
+export -f verilate_bench
+
+build_bench() {
+  local bench=$1 out=$2 name=${1##*/} times wall user system
+  times=$( { time verilate_bench "$@" > "$out/$name.build.log" 2>&1; } 2>&1) || return
+  read -r wall user system <<< "$times"
+  echo "build time $bench: $wall s, $((user + system)) s CPU"
 }
 export -f build_bench
 
@@ -41,14 +69,15 @@ run_one() {
   if [ ! -x "$build/$name/tb_$name" ]; then
     echo "FAIL $bench $test $seed (not built)"; return
   fi
-  local start=$SECONDS
-  timeout "$limit" "$build/$name/tb_$name" +test="$test" +seed="$seed" \
-    +verilator+seed+"$seed" +verilator+rand+reset+2 "$@" > "$log" 2>&1
-  local rc=$? seconds=$((SECONDS - start))
+  local times rc wall user system
+  times=$( { time timeout "$limit" "$build/$name/tb_$name" +test="$test" +seed="$seed" \
+    +verilator+seed+"$seed" +verilator+rand+reset+2 "$@" > "$log" 2>&1; } 2>&1)
+  rc=$?
+  read -r wall user system <<< "$times"
   if [ $rc -eq 0 ] && grep -q '^TEST PASSED' "$log" && ! grep -q -E '%Error|TEST FAILED' "$log"; then
-    echo "PASS $bench $test $seed ($seconds s)"
+    echo "PASS $bench $test $seed ($wall s, $((user + system)) s CPU)"
   else
-    echo "FAIL $bench $test $seed (rc $rc, $seconds s, log $log)"
+    echo "FAIL $bench $test $seed (rc $rc, $wall s, $((user + system)) s CPU, log $log)"
   fi
 }
 export -f run_one
@@ -81,14 +110,23 @@ schedule=$build/schedule.mk
   echo ".PHONY: all$targets"
   echo "all:$targets"
 } > "$schedule"
-output=$(env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make --no-print-directory -s -k -j "$jobs" -f "$schedule" all)
+if [ "$jobserver" = 1 ]; then
+  output=$(make --no-print-directory -s -k -f "$schedule" all)
+else
+  output=$(env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make --no-print-directory -s -k -j "$jobs" -f "$schedule" all)
+fi
 grep -E '^(build time|BUILD FAILED)' <<< "$output"
 results=$(grep -E '^(PASS|FAIL) ' <<< "$output")
 printf '%s\n' "$results" | sort
 
 # Summed run time per bench, from the seconds on each result line
-printf '%s\n' "$results" | sed -n 's/^[A-Z]* \([^ ]*\) .*[(, ]\([0-9][0-9]*\) s[,)].*/\1 \2/p' |
-  awk '{ total[$1] += $2; count[$1]++ } END { for (b in total) printf "run time %s: %d s over %d lines\n", b, total[b], count[b] }' | sort
+printf '%s\n' "$results" |
+  sed -n 's/^[A-Z]* \([^ ]*\) .*[(, ]\([0-9][0-9]*\) s, \([0-9][0-9]*\) s CPU[,)].*/\1 \2 \3/p' |
+  awk '{ total[$1] += $2; cpu[$1] += $3; count[$1]++ }
+    END { for (b in total) printf "run time %s: %d s, %d s CPU over %d lines\n", b, total[b], cpu[b], count[b] }' |
+  sort
+awk '/^build time/ { build += $(NF - 2) } /^(PASS|FAIL) / && match($0, /[0-9]+ s CPU/) { run += substr($0, RSTART, RLENGTH - 6) }
+  END { printf "CPU time: %d s in builds, %d s in runs\n", build, run }' <<< "$output"
 
 passed=0; failed=0; expected=0; unexpected_pass=0
 while read -r verdict bench test seed _; do
