@@ -6,18 +6,36 @@ units=$(grep -v '^#' dv/mutants/ci_units 2>/dev/null | tr '\n' ' ')
 work=${BUILD:-build}/mutants
 mkdir -p "$work"
 
-# A mutant differs from the design in one line, so most of its C++ is the
-# same as that of the unmutated bench, and ccache serves it
+# A mutant's build is mostly compile time, so it compiles at -O0. A test
+# that reads an FP vector sample goes through all of it, which takes minutes
+# at -O0, so its bench compiles as the test runner's do, the design at -O2
+# and the test coroutines and one-time code at -O0.
+opt_mk=$(realpath "$work")/opt.mk
+cat > "$opt_mk" <<'EOF'
+coroutines = $(shell grep -s -l -m 1 '^VlCoroutine' $*.cpp)
+%.o: override OPT_FAST = $(if $(coroutines),-O0,-O2)
+%.o: override VK_PCH_I_FAST = $(if $(coroutines),,$(CFG_CXXFLAGS_PCH_I) $(VM_PREFIX)__pch.h.fast)
+EOF
+export opt_mk
+
+# The C++ is compiled by a make of its own, which takes its job slots from
+# the jobserver of a parent make when there is one
 build_copy() {
-  local dir=$1 bench=$2
-  (cd "$dir" && verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
-     --x-assign unique --x-initial unique \
-     -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" -f "dv/$bench/${bench##*/}.f" \
-     --top-module "tb_${bench##*/}" -Mdir obj -o tb > build.log 2>&1)
+  local dir=$1 bench=$2 fast=$3 name=${2##*/} slots=() options=() levels
+  [[ ${MAKEFLAGS:-} == *--jobserver-auth=* ]] || slots=(-j 2)
+  levels=(OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0)
+  if [ "$fast" = 1 ]; then
+    options=(--output-groups 0)
+    levels=(-f "$opt_mk" OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2)
+  fi
+  (cd "$dir" && verilator --main --exe --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+     --x-assign unique --x-initial unique "${options[@]}" -f "dv/$bench/$name.f" \
+     --top-module "tb_$name" -Mdir obj -o tb > build.log 2>&1 &&
+   make --no-print-directory "${slots[@]}" -C obj -f "Vtb_$name.mk" "${levels[@]}" >> build.log 2>&1)
 }
 export -f build_copy
 
-run_mutant() {
+mutant_verdict() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 bench=$6 test=$7 seed=$8 work=$9 extra=${10}
   local dir=$work/$id name=${bench##*/}
   # An input the test needs but make test has not made is no kill
@@ -44,7 +62,9 @@ indent = lines[line - 1][: len(lines[line - 1]) - len(lines[line - 1].lstrip())]
 lines[line - 1] = indent + new
 open(path, "w").write("\n".join(lines))
 PY
-  build_copy "$dir" "$bench" || { echo "$id NOBUILD"; return; }
+  local fast=0
+  [[ $extra == *+vectors=* ]] && fast=1
+  build_copy "$dir" "$bench" "$fast" || { echo "$id NOBUILD"; return; }
   # Plusargs of the test line; @BUILD@ is this run's build folder, which holds
   # the vectors that make test generated
   (cd "$dir" && timeout 300 obj/tb +test="$test" +seed="$seed" +verilator+seed+"$seed" \
@@ -58,7 +78,19 @@ PY
   fi
   rm -rf "$dir/obj"
 }
+export -f mutant_verdict
+
+# One line per mutant, its verdict with the wall and CPU seconds of its copy,
+# build and run
+run_mutant() {
+  local id=$1 work=$9 wall user system
+  { time mutant_verdict "$@" > "$work/$id.verdict" 2>&3; } 3>&2 2> "$work/$id.time"
+  read -r wall user system < <(tail -n 1 "$work/$id.time")
+  echo "$(cat "$work/$id.verdict") ($wall s, $((user + system)) s CPU)"
+}
 export -f run_mutant
+TIMEFORMAT='%0R %0U %0S'
+export TIMEFORMAT
 build_abs=$(realpath "${BUILD:-build}")
 export build_abs
 if command -v ccache > /dev/null; then
@@ -69,16 +101,30 @@ fi
 rows=$(grep -v '^#' "$table" | awk -F'\t' -v units="$units" '
   { split(units, u, " "); for (i in u) if ($2 ~ ("rtl/mvu_" u[i])) { print; break } }')
 [ -n "$rows" ] || { echo "no mutants for the units in CI"; exit 1; }
-# The unmutated benches are built first to fill the cache
-if [ -n "${OBJCACHE:-}" ]; then
-  printf '%s\n' "$rows" | awk -F'\t' '{ split($7, test, " "); print test[1] }' | sort -u |
-    xargs -P "$(( (${JOBS:-$(nproc)} + 1) / 2 ))" -I{} bash -c \
-      'dir=$0/base.${1//\//.}; rm -rf "$dir"; mkdir -p "$dir"; cp -r rtl dv "$dir"/; build_copy "$dir" "$1"; rm -rf "$dir"' "$work" {}
+
+# Every mutant is a target of a make schedule, which joins the jobserver of
+# a parent make or else runs JOBS at once
+schedule=$work/schedule.mk
+{
+  echo "SHELL := /bin/bash"
+  targets=""
+  while IFS=$'\t' read -r id file line kind old new test; do
+    read -r bench tname seed extra <<< "$test"
+    printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" \
+      "$bench" "$tname" "$seed" "$work" "$extra" > "$work/$id.args"
+    echo "mutant.$id:"
+    echo "	@xargs -0 -a '$work/$id.args' bash -c 'run_mutant \"\$\$@\"' _"
+    targets="$targets mutant.$id"
+  done <<< "$rows"
+  echo ".PHONY: all$targets"
+  echo "all:$targets"
+} > "$schedule"
+if [[ ${MAKEFLAGS:-} == *--jobserver-auth=* ]]; then
+  results=$(make --no-print-directory -s -k -f "$schedule" all)
+else
+  results=$(env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make --no-print-directory -s -k \
+    -j "${JOBS:-$(nproc)}" -f "$schedule" all)
 fi
-results=$(printf '%s\n' "$rows" | while IFS=$'\t' read -r id file line kind old new test; do
-  read -r bench tname seed extra <<< "$test"
-  printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$bench" "$tname" "$seed" "$work" "$extra"
-done | xargs -0 -n 10 -P "${JOBS:-$(nproc)}" bash -c 'run_mutant "$@"' _)
 printf '%s\n' "$results" | sort
 waived=$(grep -v '^#' dv/mutants/waivers 2>/dev/null | awk '{print $1}' | tr '\n' ' ')
 proved=$(grep -v '^#' dv/mutants/equivalent 2>/dev/null | awk '{print $1}' | tr '\n' ' ')
