@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Run every SymbiYosys task of dv/formal, two at a time, one line each
+# Run every SymbiYosys task of dv/formal, two at a time or in a parent make's job slots, one line each
 set -u
 here=$(cd "$(dirname "$0")" && pwd)
 work=${BUILD:-build}/formal
@@ -70,9 +70,27 @@ prove() {
 }
 export -f prove
 
+# Under a parent make the tasks take their job slots from its jobserver,
+# otherwise FORMAL_JOBS run at once
+schedule=$work/schedule.mk
+{
+  echo "SHELL := /bin/bash"
+  targets=""
+  for proof in $order; do
+    echo "prove.${proof/:/.}:"
+    echo "	@prove '$here' '$work' '$limit' '$proof'"
+    targets="$targets prove.${proof/:/.}"
+  done
+  echo ".PHONY: all$targets"
+  echo "all:$targets"
+} > "$schedule"
 begin=$(date +%s)
-results=$(printf '%s\n' $order |
-  xargs -P "$jobs" -I{} bash -c 'prove "$@"' _ "$here" "$work" "$limit" {})
+if [[ ${MAKEFLAGS:-} == *--jobserver-auth=* ]]; then
+  results=$(make --no-print-directory -s -k -f "$schedule" all)
+else
+  results=$(env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make --no-print-directory -s -k -j "$jobs" \
+    -f "$schedule" all)
+fi
 printf '%s\n' "$results" | sort
 for proof in "${skipped[@]}"; do
   echo "skipped: $proof (runs with FORMAL_FULL=1)"
