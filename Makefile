@@ -7,17 +7,25 @@ export TMPDIR ?= /tmp
 
 all: check
 
-# Run one target in a sub-make and print its wall time, also when it fails
+# Run one target in a sub-make and print its wall time and the CPU time of
+# all its processes, also when it fails
 timed-%:
 	@start=$$(date +%s); $(MAKE) --no-print-directory $*; status=$$?; \
-	echo "make $*: $$(( $$(date +%s) - start )) s wall time, exit $$status"; exit $$status
+	cpu=$$(awk '{ print $$16 + $$17 }' /proc/$$$$/stat); \
+	echo "make $*: $$(( $$(date +%s) - start )) s wall time, $$(( cpu / $$(getconf CLK_TCK) )) s CPU, exit $$status"; \
+	exit $$status
 
-# The test command that CI runs. Every check runs side by side, and each
-# prints its wall time and exit status; -k runs them all when one fails.
-# The test inputs are made once, before the coverage run and the mutants.
+# The test command that CI runs. The checks share one jobserver of as many
+# job slots as cores, so on few cores they do not crowd each other into the
+# runners' time limits. The coverage run and the mutants go first because
+# they are the longest. Each check prints its wall and CPU time and exit
+# status, and -k runs them all when one fails. The test inputs are made
+# once, before the coverage run and the mutants.
+CHECK_JOBS ?= $(shell nproc)
+
 check:
-	@$(MAKE) --no-print-directory -k -j5 --output-sync=target \
-		timed-lint timed-elab timed-formal timed-coverage timed-mutants
+	@$(MAKE) --no-print-directory -k -j$(CHECK_JOBS) --output-sync=target \
+		timed-coverage timed-mutants timed-elab timed-formal timed-lint
 
 # FP vector samples and the Spike programs' images and replay files
 INPUTS := $(BUILD)/inputs.done
@@ -62,7 +70,8 @@ coverage: $(INPUTS)
 fpvec:
 	BUILD=$(BUILD) bash dv/fpvec.sh
 
-# SymbiYosys proofs and their cover tasks, two at a time
+# SymbiYosys proofs and their cover tasks, two at a time, or in the job slots
+# of make check
 formal:
 	BUILD=$(BUILD) bash dv/formal/run.sh
 
