@@ -13,13 +13,14 @@ yosys hierarchy -check -top mvu_top
 # vector slice, a struct field, a register field set only by its reset) from
 # an x constant through a $buf, so check would count it as driven. We turn
 # those constants into $anyseq cells, drop the ones nothing reads and fail
-# naming the nets the rest feed. This runs on a copy of the design.
-yosys design -save elaborated
+# naming the nets the rest feed. This runs on a copy of the design, which
+# design -pop then drops without copying the original back.
+yosys design -push-copy
 yosys setundef -anyseq t:\$buf
 yosys opt_clean t:\$anyseq %m
 yosys select -assert-none t:\$anyseq %co1 w:* %i
 yosys select -assert-none t:\$anyseq
-yosys design -load elaborated
+yosys design -pop
 
 # Processes to netlists, then latches and drivers as written in the RTL
 yosys proc
@@ -36,20 +37,27 @@ yosys check -assert
 # memory_dff sets up a cell index of the whole design for every module it
 # visits, so we give it only the modules with a RAM read port. Given all of
 # them it took 512 s of a 19-minute run.
+#
+# The memory passes change only modules that hold a memory, and opt leaves
+# every other module clean, so the memory passes and the opt_clean runs
+# between them are given only those modules. memory_bmux2rom can turn a
+# $bmux into a ROM anywhere, so the set is taken again after it.
 yosys opt_expr
 yosys opt_clean
 yosys opt
-yosys opt_mem
-yosys opt_mem_priority
-yosys opt_mem_feedback
+yosys select -set memories t:\$mem* %m
+yosys opt_mem @memories
+yosys opt_mem_priority @memories
+yosys opt_mem_feedback @memories
 yosys memory_bmux2rom
+yosys select -set memories t:\$mem* %m
 yosys memory_dff t:\$memrd_v2 %m
-yosys opt_clean
-yosys memory_share
-yosys opt_mem_widen
-yosys opt_clean
-yosys memory_collect
-yosys opt_clean
+yosys opt_clean @memories
+yosys memory_share @memories
+yosys opt_mem_widen @memories
+yosys opt_clean @memories
+yosys memory_collect @memories
+yosys opt_clean @memories
 yosys select -assert-none t:\$dlatch t:\$adlatch t:\$sr t:\$dlatchsr
 yosys check -assert
 
