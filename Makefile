@@ -27,18 +27,33 @@ check:
 	@$(MAKE) --no-print-directory -k -j$(CHECK_JOBS) --output-sync=target \
 		timed-coverage timed-mutants timed-elab timed-formal timed-lint
 
-# FP vector samples and the Spike programs' images and replay files
+# FP vector samples and the Spike programs' images and replay files. Each is
+# made by a target of its own, so they are made side by side.
 INPUTS := $(BUILD)/inputs.done
+INPUT_SOURCES := $(wildcard dv/ref/*.py dv/unit/*/gen_*.py dv/unit/fdiv/fpvec.list dv/spike/* dv/tests/cases/*)
+SAMPLES := $(addprefix $(BUILD)/fpvec/,fma_sample.txt perm_fadd_sample.txt fdiv_sample.txt)
+SAMPLE_fma := dv/unit/fma/gen_fma_vectors.py --op all --width all --rm all --count 2000 --seed 1
+SAMPLE_perm_fadd := dv/unit/perm_fadd/gen_perm_fadd_vectors.py --op all --width all --rm all --count 2000 --seed 1
+SAMPLE_fdiv := dv/unit/fdiv/gen_fdiv_vectors.py --list dv/unit/fdiv/fpvec.list --count 100 --seed 1
+
 timed-coverage timed-mutants: $(INPUTS)
-$(INPUTS): $(wildcard dv/ref/*.py dv/unit/*/gen_*.py dv/unit/fdiv/fpvec.list dv/spike/* dv/tests/cases/*)
-	mkdir -p $(BUILD)
+$(INPUTS): $(BUILD)/fpvec/ci.done $(SAMPLES) $(BUILD)/spike.done
+	touch $@
+
+$(BUILD)/fpvec/ci.done: $(INPUT_SOURCES)
+	mkdir -p $(BUILD)/fpvec
 	python3 dv/ref/gen_fp_vectors.py --out $(BUILD)/fpvec/ci --count 2000 --seed 1
-	python3 dv/unit/fma/gen_fma_vectors.py --op all --width all --rm all --count 2000 --seed 1 \
-		> $(BUILD)/fpvec/fma_sample.txt
-	python3 dv/unit/perm_fadd/gen_perm_fadd_vectors.py --op all --width all --rm all --count 2000 --seed 1 \
-		> $(BUILD)/fpvec/perm_fadd_sample.txt
-	python3 dv/unit/fdiv/gen_fdiv_vectors.py --list dv/unit/fdiv/fpvec.list --count 100 --seed 1 \
-		> $(BUILD)/fpvec/fdiv_sample.txt
+	touch $@
+
+# A sample is written under another name first, so one cut short is not
+# taken as made
+$(SAMPLES): $(BUILD)/fpvec/%_sample.txt: $(INPUT_SOURCES)
+	mkdir -p $(BUILD)/fpvec
+	python3 $(SAMPLE_$*) > $@.part
+	mv $@.part $@
+
+$(BUILD)/spike.done: $(INPUT_SOURCES)
+	mkdir -p $(BUILD)
 	bash dv/spike/run_spike.sh $(BUILD)/spike
 	touch $@
 
