@@ -57,11 +57,14 @@ Running the tests
 is a folder under ``dv`` (for example ``unit/issue`` or ``top/top``) holding
 ``tb_<name>.sv`` and the file list ``<name>.f``. ``@BUILD@`` in a line stands
 for the build folder. The runner (``dv/run_tests.sh``) builds each bench
-once with Verilator (``--binary --timing --assert``), runs the lines in
-parallel with ``+test``, ``+seed``, ``+verilator+seed`` set to the same seed
-and ``+verilator+rand+reset+2``, and stops a run after 300 seconds (``TIMEOUT``). A line
-passes when the binary exits with 0, prints ``TEST PASSED`` and prints no
-``TEST FAILED`` and no ``%Error``.
+once with Verilator (``--main --exe --timing --assert``, the C++ compiled by
+a make of its own through ccache), runs the lines in parallel with
+``+test``, ``+seed``, ``+verilator+seed`` set to the same seed and
+``+verilator+rand+reset+2``, and stops a run after 300 seconds of wall time
+(``TIMEOUT``). A line passes when the binary exits with 0, prints ``TEST
+PASSED`` and prints no ``TEST FAILED`` and no ``%Error``. The runner prints
+the wall and CPU seconds of every build and every run, their sums per bench
+and the CPU time of all builds and all runs.
 
 A test that fails stays in the suite. Its line goes into
 ``dv/known_failures.txt`` as ``<bench> <test> <seed>`` followed by
@@ -70,6 +73,38 @@ fail the run, and a listed test that passes is reported so that its line can
 be removed. The run ends with the line ``N passed, N failed``, in which only
 failures not listed count as failed, and ``make test`` fails when that count
 is not zero.
+
+Test times
+----------
+
+No line may take longer than 150 s of wall time on a loaded eight-core
+machine, half the runner's limit. A test whose instruction or cycle count
+grows past what it checks is shortened, and it must still reach the cover
+points and coverage it reached before. Two tests were shortened this way.
+
+``top/top random_mem`` draws a stream of 400 memory, ALU, ``vset`` and CSR
+instructions per seed, where it drew 1,200. Each seed still takes its two
+resets in the middle of traffic. The eight seeds answer 518 to 554
+instructions in 19,505 to 91,759 cycles, with 113 to 193 traps, 166 to 255
+kills and 35 to 65 TLB faults each, where they ran 111,005 to 234,453
+cycles. In the coverage build they took 5 to 22 s of CPU time, against 29
+to 60 s. We compared the coverage data of every run of the list. The new
+seeds miss five points that the old ones reached, the C1 property
+``c1_seg8_resume_mid_register`` (reached by one old seed) and four line and
+branch points of ``mvu_lsu_addr_elem`` (lines 158 to 184). ``top/top
+mem_fault 1`` and ``top/top mem_resume 1`` reach all five, so the figures of
+the list do not change. With 300 instructions seed 4 failed its final
+register compare (v0 bytes 60 to 63 read as zero at cycle 20,193), so 400 is
+the shortest count tried at which every seed passes.
+
+``top/top perm_fred_nan 1`` runs each of its four NaN patterns in one rounding
+mode, a different one per SEW, and its three zero patterns in all five. A NaN
+result is the same in every rounding mode, while the sign of an exact zero
+sum depends on it. It answers 1,138 instructions in 57,825 cycles, where it
+answered 2,018 in 102,908, and took 19 s of CPU time in the coverage build
+against 33 to 38 s. It reaches 2,449 coverage points as before, among them
+the ``signed_zeros`` bins of ``cg_fredosum`` at all three SEWs, which no
+other line fills.
 
 Invariants
 ==========
@@ -297,6 +332,11 @@ named for each fault catches it. The flow is in ``dv/mutants``:
 * ``run.sh`` takes the mutants of the units listed in
   ``dv/mutants/ci_units``, applies each to its own copy of ``rtl`` and
   ``dv``, builds the named testbench and runs the test. The mutant is killed when the test fails.
+  A mutant's build is mostly compile time, so it compiles at -O0. A mutant
+  whose test reads an FP vector sample (``+vectors=``) goes through all of
+  it, so its bench compiles as the test runner's do, the design at -O2 and
+  the test coroutines at -O0. At -O0 the FMA mutants ran past the
+  300-second limit on a loaded machine.
 
 A mutant that does not build, runs into the 300-second wall-clock limit or
 whose line no longer holds the old text is not killed, and neither is a
@@ -573,6 +613,42 @@ Make targets
      - the same netlist leaves reset from unknown state in Icarus with every
        control output known
      - release, outside CI
+
+CI time
+=======
+
+``make check`` runs its five checks under one make jobserver with a job
+slot per core (``CHECK_JOBS``, ``nproc`` by default). The test, mutant and
+formal runners give make every bench build, test run, mutant and proof as a
+job of that jobserver, and a bench's C++ is compiled by a make of its own,
+so the top-level bench spreads over the free slots. No more jobs run than
+there are slots, so on two cores a test takes about its CPU time and the
+checks do not push each other's runs into the 300-second limit. ``make
+coverage`` and ``make mutants`` are started first because they are the
+longest. On two cores ``make elab``, ``make formal`` and ``make lint`` start
+as slots come free. The five test inputs are made side by side before the
+coverage run and the mutants start.
+
+Each check prints its wall time and the CPU time of all its processes. The
+test runner prints both for every build and run, and the mutant runner for
+every mutant. The two-core time is estimated from the CPU time, because
+with every slot busy the run takes the CPU time divided by the cores, plus
+the parts that run alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Run
+     - Wall time
+     - CPU time
+     - Verdict
+   * - ``.ci/run`` on a clean clone of this build's start, 8 cores under a
+       load of 20 to 27
+     - 2,859 s
+     - 5,909 s
+     - failed, nine test runs and three FMA mutants past the 300-second
+       limit
 
 Elaboration checks
 ==================
