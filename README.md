@@ -148,7 +148,7 @@ the register header for software in `sw/mvu_csr.h`.
 | mutants M02 and M09, equivalence with the design | proved equivalent or killed | both proved equivalent on this RTL (995 and 33 partitions) | `dv/mutants/prove.sh` |
 | top-level testbench speed | none | 20,936 cycles in 5.9 s of CPU (about 3,500 cycles per CPU-second, on a machine shared with other runs) | `make test` (`top/top random 1`) |
 | long random runs, 200,000 cycles each | no failure | `random`, `random_fault`, `random_units`, `random_units_fault`, `random_illegal` and `random_perm` passed, 201,343 to 224,566 cycles and 10,657 to 15,427 instructions each; `random_mem` passed at 330,595 cycles and 3,175 instructions | `make long` |
-| CI, `.ci/run` on a clean clone, 8 cores | 30 minutes | 1,656 s on a machine shared with two syntheses (the checks side by side: lint 160 s, formal 223 s, elab 770 s, mutants 818 s, coverage 1,616 s) | `.ci/run` |
+| CI, `.ci/run` on a clean clone, 8 cores | 30 minutes | 2,859 s and 5,909 s of CPU time at this build's start, under a load of 20 to 27 from other runs, failed on nine test and three mutant time-outs (lint 106 s, formal 140 s, elab 571 s, mutants 921 s, coverage 2,820 s) | `.ci/run` |
 
 All figures in this table except the acceptance runs and the testbench
 speed were measured on this build's RTL. The FP divide unit's and the reduction
@@ -358,9 +358,15 @@ Each line is a known gap of this build and its reason.
   and 5,909 s of CPU time on 8 cores under a load of 20 to 27 from other
   runs, and failed, because nine test runs (seven `random_mem` seeds,
   `mem_segment 1` and `spike 10`) and the three FMA mutants ran past the
-  300-second limit. The runners' limits are wall time, so a machine loaded
-  by other work can still push a run past them, now that `make check` no
-  longer runs more jobs than cores itself.
+  300-second limit. `make check` no longer runs more jobs than cores, but
+  the runners' limits are wall time, so other work on the machine can still
+  push a run past them. In one `make check` of this build with 6 job slots
+  under a load of 25 to 28 from other runs, `vrf_arb:read` (75 s in the run
+  above) reached the formal runner's 600-second limit, and the run could not
+  finish in the time available. The two-core time has not been measured.
+  From the CPU time of the pieces we estimate about 4,600 s of CPU time, so
+  about 40 minutes on two cores with both slots busy, plus the package
+  installation.
 - Mutant M36 left the table, because the multiplier line it changed is
   gone (its writes now leave from a register). No row was drawn in its
   place.
