@@ -672,6 +672,16 @@ visits, so it took 512 s of a 19-minute run. It is now given only the modules
 that hold a RAM read port, which does the same work on those modules in under
 a second. ``fsm_opt`` has the same cost, one more reason it is left out.
 
+The other memory passes and the ``opt_clean`` runs between them are given
+only the modules that hold a memory, because ``opt`` leaves every other
+module clean and the memory passes change no other module. The set is taken
+again after ``memory_bmux2rom``, which can make a ROM in any module. The
+undriven-bit check works on a copy pushed with ``design -push-copy`` and
+drops it with ``design -pop``, instead of loading a saved copy back. In a
+profile of the run before these changes (403 s of wall time on a shared
+machine, 234 s of CPU time), the restricted passes took 79 s and loading the
+copy back 18 s.
+
 Each class of fault was planted once in a copy of the RTL outside the
 repository and run through ``make elab``, on the RTL of an earlier build
 (``dispatch_allowed`` has since left ``mvu_seq``). The design as committed passed and
