@@ -7,30 +7,53 @@ export TMPDIR ?= /tmp
 
 all: check
 
-# Run one target in a sub-make and print its wall time, also when it fails
+# Run one target in a sub-make and print its wall time and the CPU time of
+# all its processes, also when it fails
 timed-%:
 	@start=$$(date +%s); $(MAKE) --no-print-directory $*; status=$$?; \
-	echo "make $*: $$(( $$(date +%s) - start )) s wall time, exit $$status"; exit $$status
+	cpu=$$(awk '{ print $$16 + $$17 }' /proc/$$$$/stat); \
+	echo "make $*: $$(( $$(date +%s) - start )) s wall time, $$(( cpu / $$(getconf CLK_TCK) )) s CPU, exit $$status"; \
+	exit $$status
 
-# The test command that CI runs. Every check runs side by side, and each
-# prints its wall time and exit status; -k runs them all when one fails.
-# The test inputs are made once, before the coverage run and the mutants.
+# The test command that CI runs. The checks share one jobserver of as many
+# job slots as cores, so on few cores they do not crowd each other into the
+# runners' time limits. The coverage run and the mutants go first because
+# they are the longest. Each check prints its wall and CPU time and exit
+# status, and -k runs them all when one fails. The test inputs are made
+# once, before the coverage run and the mutants.
+CHECK_JOBS ?= $(shell nproc)
+
 check:
-	@$(MAKE) --no-print-directory -k -j5 --output-sync=target \
-		timed-lint timed-elab timed-formal timed-coverage timed-mutants
+	@$(MAKE) --no-print-directory -k -j$(CHECK_JOBS) --output-sync=target \
+		timed-coverage timed-mutants timed-elab timed-formal timed-lint
 
-# FP vector samples and the Spike programs' images and replay files
+# FP vector samples and the Spike programs' images and replay files. Each is
+# made by a target of its own, so they are made side by side.
 INPUTS := $(BUILD)/inputs.done
+INPUT_SOURCES := $(wildcard dv/ref/*.py dv/unit/*/gen_*.py dv/unit/fdiv/fpvec.list dv/spike/* dv/tests/cases/*)
+SAMPLES := $(addprefix $(BUILD)/fpvec/,fma_sample.txt perm_fadd_sample.txt fdiv_sample.txt)
+SAMPLE_fma := dv/unit/fma/gen_fma_vectors.py --op all --width all --rm all --count 2000 --seed 1
+SAMPLE_perm_fadd := dv/unit/perm_fadd/gen_perm_fadd_vectors.py --op all --width all --rm all --count 2000 --seed 1
+SAMPLE_fdiv := dv/unit/fdiv/gen_fdiv_vectors.py --list dv/unit/fdiv/fpvec.list --count 100 --seed 1
+
 timed-coverage timed-mutants: $(INPUTS)
-$(INPUTS): $(wildcard dv/ref/*.py dv/unit/*/gen_*.py dv/unit/fdiv/fpvec.list dv/spike/* dv/tests/cases/*)
-	mkdir -p $(BUILD)
+$(INPUTS): $(BUILD)/fpvec/ci.done $(SAMPLES) $(BUILD)/spike.done
+	touch $@
+
+$(BUILD)/fpvec/ci.done: $(INPUT_SOURCES)
+	mkdir -p $(BUILD)/fpvec
 	python3 dv/ref/gen_fp_vectors.py --out $(BUILD)/fpvec/ci --count 2000 --seed 1
-	python3 dv/unit/fma/gen_fma_vectors.py --op all --width all --rm all --count 2000 --seed 1 \
-		> $(BUILD)/fpvec/fma_sample.txt
-	python3 dv/unit/perm_fadd/gen_perm_fadd_vectors.py --op all --width all --rm all --count 2000 --seed 1 \
-		> $(BUILD)/fpvec/perm_fadd_sample.txt
-	python3 dv/unit/fdiv/gen_fdiv_vectors.py --list dv/unit/fdiv/fpvec.list --count 100 --seed 1 \
-		> $(BUILD)/fpvec/fdiv_sample.txt
+	touch $@
+
+# A sample is written under another name first, so one cut short is not
+# taken as made
+$(SAMPLES): $(BUILD)/fpvec/%_sample.txt: $(INPUT_SOURCES)
+	mkdir -p $(BUILD)/fpvec
+	python3 $(SAMPLE_$*) > $@.part
+	mv $@.part $@
+
+$(BUILD)/spike.done: $(INPUT_SOURCES)
+	mkdir -p $(BUILD)
 	bash dv/spike/run_spike.sh $(BUILD)/spike
 	touch $@
 
@@ -62,7 +85,8 @@ coverage: $(INPUTS)
 fpvec:
 	BUILD=$(BUILD) bash dv/fpvec.sh
 
-# SymbiYosys proofs and their cover tasks, two at a time
+# SymbiYosys proofs and their cover tasks, two at a time, or in the job slots
+# of make check
 formal:
 	BUILD=$(BUILD) bash dv/formal/run.sh
 

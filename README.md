@@ -61,10 +61,11 @@ instructions are in flight, chained through a group-granular scoreboard.
 ## Build and test
 
 The test command is `make check`. It makes the test inputs once and runs
-`make lint`, `make elab`, `make formal`, `make coverage` and `make mutants`
-side by side, and it fails when any of them fails. It needs Verilator 5.052,
-slang, Yosys with read_slang, SymbiYosys with bitwuzla and Verible on the
-PATH, the Python packages softfloatpy and spike, and the Debian packages
+`make coverage`, `make mutants`, `make elab`, `make formal` and `make lint`
+side by side under one make job pool with a slot per core (`CHECK_JOBS`),
+and it fails when any of them fails. It needs Verilator 5.052, slang, Yosys
+with read_slang, SymbiYosys with bitwuzla and Verible on the PATH, the
+Python packages softfloatpy and spike, and the Debian packages
 gcc-riscv64-unknown-elf, picolibc-riscv64-unknown-elf and ccache. `.ci/run`
 installs the packages (rumur and device-tree-compiler as well) and runs
 `make check`.
@@ -118,7 +119,7 @@ are scheduled (section "Results in detail") and how CI samples the FP vectors
 | mutants M02 and M09, equivalence with the design | proved equivalent or killed | both proved equivalent on this RTL (995 and 33 partitions) | `dv/mutants/proofs/prove.sh` |
 | top-level testbench speed | none | 20,936 cycles in 5.9 s of CPU (about 3,500 cycles per CPU-second, on a machine shared with other runs) | `make test` (`top/top random 1`) |
 | long random runs, 200,000 cycles each | no failure | `random`, `random_fault`, `random_units`, `random_units_fault`, `random_illegal` and `random_perm` passed, 201,343 to 224,566 cycles and 10,657 to 15,427 instructions each; `random_mem` passed at 330,595 cycles and 3,175 instructions | `make long` |
-| CI, `.ci/run` on a clean clone, 8 cores | 30 minutes | 1,656 s on a machine shared with two syntheses (the checks side by side: lint 160 s, formal 223 s, elab 770 s, mutants 818 s, coverage 1,616 s) | `.ci/run` |
+| CI, `.ci/run` on a clean clone, 8 cores | 30 minutes | 2,859 s and 5,909 s of CPU time at this build's start, under a load of 20 to 27 from other runs, failed on nine test and three mutant time-outs (lint 106 s, formal 140 s, elab 571 s, mutants 921 s, coverage 2,820 s) | `.ci/run` |
 
 The verification plan (section "Results in detail") gives the build that each
 figure was measured on.
@@ -234,8 +235,9 @@ the longer story where there is one.
   when the point is not in the run at all.
 - Chaining from the ALU to a store at LMUL 8 is at its 3-cycle target with no
   margin, because of the store's own start-up in the memory units.
-- `top/top random_mem` (85 to 171 s per seed) and `perm_fred_nan 1` run long
-  on a loaded machine, within the runner's 300-second limit.
+- `top/top random_mem` draws 400 instructions per seed. With 300, seed 4
+  fails its final register compare (bytes 60 to 63 of v0 read as zero at
+  cycle 20,193), and the cause is not yet known.
 - `top/top mem_reset 1` passes, but its reset points follow the observed TLB
   and bus handshakes of one access, so a timing change elsewhere can move them
   off the state the test means to reach.
@@ -251,8 +253,7 @@ the longer story where there is one.
 - The protocol models take a TLB request in the step that raises it and give
   each program at most one interrupt, so they cover no withdrawn request and
   cannot show a livelock under repeated kills.
-- `.ci/run` is within its 30 minutes by less than 3 minutes (results table),
-  and its CPU time was not measured, so the time it needs on two cores is not
-  known.
+- The runners' limits are wall time, so other work on the machine can push a
+  run past them (verification plan, section "How make check runs").
 - Mutant M36 left the table, because the multiplier line it changed is gone
   (its writes now leave from a register). No row was drawn in its place.
