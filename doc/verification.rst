@@ -102,26 +102,23 @@ Invariants
        counts as flushed. The watchdog catches a missing response. The
        ``retire`` proof shows the rule for the retire table.
 
-The memory side of the second invariant is checked in every top-level run by
-``tb_commit_checks``, which is bound into ``mvu_top``. It orders the memory
-slots by their dispatch to ``mvu_lsu_addr`` and reads each slot's pre-pass
-state from ``slot_info``. A pre-pass is open until it has cleared, and one that
-faulted stays open until the flush after the fault. A register write on
-``WP_LSD`` is checked when the register file takes it, and AW and W in every
-cycle their valid is high. The slot that moves must have no older open slot
-and must not be in that cycle's flush. If its own pre-pass is open, it must be
-the commit pointer and count as committed. AW and W carry no slot, so the
-check follows the store runs that enter ``mvu_lsu_data`` and takes bursts and
-beats in run order. An AW that is not the next burst of a run fails. Once a
-pre-pass has stopped at element i with a fault or a trim, its slot may have
-moved at most (i x nf + nf - 1) x EEW / 8 bytes, where nf is 1 except for
-segment accesses. A load counts the distinct register bytes it has written
-and a store its W strobes. A slot that has moved data must not be flushed.
-Loads are not checked at their reads, since a read changes no state. The bind
-is left out of netlist builds, where ``mvu_top`` can be a netlist. Mutant M65
-keeps ``mvu_lsu_addr`` from dropping the instructions younger than a pre-pass
-fault, and ``top/top random_fault 3`` catches it through this check when a
-younger store raises AWVALID behind the faulted slot.
+Every top-level run binds ``tb_commit_checks`` into ``mvu_top`` to check the
+memory side of the second invariant. It orders the memory slots by their
+dispatch to ``mvu_lsu_addr`` and reads each slot's pre-pass state from
+``slot_info``. A pre-pass is open until it clears, or after a fault until the
+flush that follows. A load write on ``WP_LSD`` is checked when the register
+file takes it, and AW and W in every cycle their valid is high. The moving
+slot must have no older open slot and must not be in that cycle's flush, and
+if its own pre-pass is open it must be the commit pointer and count as
+committed. AW and W carry no slot, so the check follows the store runs into
+``mvu_lsu_data`` and assigns bursts and beats in run order. After a fault or a
+trim at element i, a slot may have moved at most (i x nf + nf - 1) x EEW / 8
+bytes, where nf is 1 except for segment accesses. A load counts the distinct
+register bytes it wrote and a store its W strobes. A slot that has moved must
+not be flushed. The bind is left out of netlist builds. Mutant M65 keeps
+``mvu_lsu_addr`` from dropping the instructions younger than a pre-pass fault,
+and in ``top/top random_fault 3`` the check reports the AW of a younger store
+behind the faulted slot.
 
 Memory, kill and reset tests
 ============================

@@ -76,7 +76,8 @@ module tb_commit_checks
   always_comb begin
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
       open[slot] = slot_info_i[slot].valid && issued_q[slot] &&
-                   (!slot_info_i[slot].prepass_done || (slot_info_i[slot].fault && !killed_q[slot]));
+                   (!slot_info_i[slot].prepass_done ||
+                    (slot_info_i[slot].fault && !killed_q[slot]));
       limited[slot] = slot_info_i[slot].valid && issued_q[slot] &&
                       (slot_info_i[slot].fault || slot_info_i[slot].trim);
       limit[slot] = (int'(slot_info_i[slot].elem) * fields_q[slot] + fields_q[slot] - 1) *
@@ -259,7 +260,14 @@ module tb_commit_checks
             written_q[load_wr_i.slot][load_wr_i.group] | load_wr_i.be;
       end
 
-      // Store runs, which die with their slot at a flush
+      // Store runs, which die with their slot at a flush. The entry taken in
+      // this cycle may still hold the slot of an old run, so the flush marks
+      // entries before the new run is written.
+      if (flush_i.valid) begin
+        for (int entry = 0; entry < RunDepth; entry++) begin
+          if (flush_i.slots[run_slot_q[entry]]) run_dead_q[entry] <= 1'b1;
+        end
+      end
       if (txn_valid_i && txn_ready_i && txn_i.store && txn_i.nbytes != '0) begin
         automatic int unsigned entry = int'(run_tail_q[$clog2(RunDepth)-1:0]);
         run_slot_q[entry] <= txn_i.slot;
@@ -267,11 +275,6 @@ module tb_commit_checks
         run_last_q[entry] <= line_t'((txn_i.addr + PADDR_W'(txn_i.nbytes) - 1) >> 5);
         run_dead_q[entry] <= flushed(txn_i.slot);
         run_tail_q <= run_tail_q + 1'b1;
-      end
-      if (flush_i.valid) begin
-        for (int entry = 0; entry < RunDepth; entry++) begin
-          if (flush_i.slots[run_slot_q[entry]]) run_dead_q[entry] <= 1'b1;
-        end
       end
 
       // Bursts in run order
@@ -318,13 +321,16 @@ module tb_commit_checks
   model_room: assert property (@(posedge clk_i) disable iff (!rst_ni)
     run_tail_q - run_head_q < run_ptr_t'(RunDepth) &&
     burst_tail_q - burst_head_q < burst_ptr_t'(BurstDepth))
-    else env.fail($sformatf("%0d store runs and %0d bursts in flight, more than the commit checks hold",
+    else env.fail($sformatf("%0d store runs and %0d bursts in flight, more than the checks hold",
                             run_tail_q - run_head_q, burst_tail_q - burst_head_q));
 
   aw_of_store_run: assert property (@(posedge clk_i) disable iff (!rst_ni)
     aw_new |-> aw_matched)
-    else env.fail($sformatf("AW at 0x%0h with %0d beats is not the next burst of any store run",
-                            axi_aw_i.addr, int'(axi_aw_i.len) + 1));
+    else env.fail($sformatf({"AW at 0x%0h with %0d beats is not the next burst of the store runs ",
+                             "(%0d waiting, next of slot %0d from line 0x%0h)"},
+                            axi_aw_i.addr, int'(axi_aw_i.len) + 1, run_tail_q - run_head_q,
+                            run_slot_q[run_at[$clog2(RunDepth)-1:0]],
+                            run_first_q[run_at[$clog2(RunDepth)-1:0]]));
 
   aw_commit: assert property (@(posedge clk_i) disable iff (!rst_ni)
     axi_aw_valid_i && aw_matched |-> allowed(aw_slot))
@@ -344,7 +350,8 @@ module tb_commit_checks
   for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_slot
     moved_below_fault: assert property (@(posedge clk_i) disable iff (!rst_ni)
       limited[slot] |-> moved_bytes[slot] <= limit[slot])
-      else env.fail($sformatf("slot %0d moved %0d bytes, more than the %0d below element %0d where its pre-pass stopped",
+      else env.fail($sformatf({"slot %0d moved %0d bytes, more than the %0d below element %0d, ",
+                               "where its pre-pass stopped"},
                               slot, moved_bytes[slot], limit[slot], slot_info_i[slot].elem));
 
     moved_not_flushed: assert property (@(posedge clk_i) disable iff (!rst_ni)
