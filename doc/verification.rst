@@ -128,12 +128,32 @@ Invariants
        registers and memory with the model, which has applied only the
        instructions that responded. The ``seq`` proof shows that no compute
        uop is dispatched or given a register write behind an open pre-pass.
+       At the top level every load write and every store burst and beat is
+       checked against the commit pointer (below).
    * - Every accepted instruction gets exactly one response, in order,
        unless a kill flushed it.
      - The core model keeps the accepted tags in a queue and matches each
        response against its head. At ``kill_done_o`` the rest of the queue
        counts as flushed. The watchdog catches a missing response. The
        ``retire`` proof shows the rule for the retire table.
+
+Every top-level run binds ``tb_commit_checks`` into ``mvu_top`` to check the
+memory side of the second invariant. It orders the memory slots by their
+dispatch to ``mvu_lsu_addr`` and reads each slot's pre-pass state from
+``slot_info``. A pre-pass is open until it clears, or after a fault until the
+flush that follows. A load write on ``WP_LSD`` is checked when the register
+file takes it, and AW and W in every cycle their valid is high. The moving
+slot must have no older open slot and must not be in that cycle's flush, and
+if its own pre-pass is open it must be the commit pointer and count as
+committed. AW and W carry no slot, so the check follows the store runs into
+``mvu_lsu_data`` and assigns bursts and beats in run order. After a fault or a
+trim at element i, a slot may have moved at most (i x nf + nf - 1) x EEW / 8
+bytes, where nf is 1 except for segment accesses. A load counts the distinct
+register bytes it wrote and a store its W strobes. A slot that has moved must
+not be flushed. The bind is left out of netlist builds. Mutant M65 keeps
+``mvu_lsu_addr`` from dropping the instructions younger than a pre-pass fault,
+and in ``top/top random_fault 3`` the check reports the AW of a younger store
+behind the faulted slot.
 
 Memory, kill and reset tests
 ============================
