@@ -1520,7 +1520,9 @@ The proofs also leave out masked writes, error responses, the ordering
 between loads and stores, and W beats sent ahead of their AW. The absolute
 bound of the arbiters holds only for the oldest bid of a bank, and younger
 bids can wait without bound behind older traffic. The pre-pass rule is proved
-for compute writes only, since ``mvu_seq`` does not gate memory writes. In CI
+for compute writes only, since ``mvu_seq`` does not gate memory writes. For
+loads and stores it is checked in simulation by the top-level assertions of
+the commit rule (see `Invariants`_). In CI
 the sequencer and the read side of the load path are proved at reduced size,
 and ``make formal FORMAL_FULL=1`` adds the full-size sequencer and the full
 cover of the load drain.
