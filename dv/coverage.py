@@ -16,6 +16,7 @@ UNITS = ["mvu_issue", "mvu_seq", "mvu_vrf", "mvu_ialu", "mvu_imul", "mvu_fma",
          "mvu_fdiv", "mvu_perm", "mvu_lsu_addr", "mvu_lsu_data"]
 TARGET = 90.0
 EXCLUDE_FILE = Path("dv/coverage_exclude.txt")
+RESET_HOOK = "dv/tb_coverage_reset.sv"
 
 
 def unit_of(path):
@@ -38,11 +39,16 @@ def line_set(spec):
 
 
 def read_points(dat):
+    return read_points_text(dat, dat.read_text().splitlines())
+
+
+def read_points_text(dat, texts):
     # Points of every instance of a module fold into one, so a source line
     # counts as reached when any instance reached it
     points = {}
     pattern = re.compile(r"^C '(.*)' (\d+)$")
-    for text in dat.read_text().splitlines():
+    for text in texts:
+        text = text.rstrip("\n")
         if text.startswith("#") or not text.strip():
             continue
         match = pattern.match(text)
@@ -187,6 +193,7 @@ def figures(points):
 
 def report(points, exclusions):
     failed = []
+    present = set()
     rtl = [point for point in points if re.fullmatch(r"rtl/[^/]+\.sv", point["file"])]
     apply_exclusions(rtl, exclusions)
     # A rule applied at build leaves no points behind, so it only has to find
@@ -213,7 +220,9 @@ def report(points, exclusions):
               f"{branch_pct:6.1f}% {branches[0]:>4}/{branches[1]:<5}")
         if not lines[1]:
             failed.append(f"{name}: no coverage data")
-        elif line_pct < TARGET or branch_pct < TARGET:
+            continue
+        present.add(name)
+        if line_pct < TARGET or branch_pct < TARGET:
             failed.append(f"{name}: lines {line_pct:.1f}%, branches {branch_pct:.1f}%")
 
     print(f"\nfiles below {TARGET:.0f}%:")
@@ -228,7 +237,9 @@ def report(points, exclusions):
             print(f"  {'':<34} missed: " + ", ".join(f"{missed[kind]} {kind}" for kind in sorted(missed)))
 
     # Cover properties and covergroup bins. Ignore and default bins are no
-    # goal, and an illegal bin fails when it is hit.
+    # goal, and an illegal bin fails when it is hit. The reset hook's points
+    # are checked in each data file instead.
+    points = [point for point in points if point["file"] != RESET_HOOK]
     properties = [point for point in points if point["type"] == "user"]
     bins = [point for point in points if point["type"] == "covergroup" and not point["bin_type"]]
     illegal = [point for point in points
@@ -239,6 +250,7 @@ def report(points, exclusions):
         failed.append(f"covergroup bins of unknown kind {kind}")
     for title, covers, name in (("cover properties", properties, lambda point: f"{point['module']}.{point['kind']}"),
                                 ("covergroup bins", bins, lambda point: point["bin"])):
+        present.update(name(point) for point in covers)
         missed = [point for point in covers if point["count"] == 0]
         print(f"\n{title}: {len(covers) - len(missed)} of {len(covers)} reached")
         for point in sorted(missed, key=lambda point: (point["file"], point["line"], point["bin"])):
@@ -255,6 +267,37 @@ def report(points, exclusions):
         else:
             print(f"  line {exclusion['where']:>2}: {exclusion['used']:>3} points, "
                   f"{exclusion['reached']} reached")
+    return failed, present
+
+
+def check_reset_start(data):
+    # The reset hook's cover property and bin are hit at every clock edge of
+    # the first reset and never after it. A count shows that the counters
+    # were not cleared when that reset ended, and a missing point shows a
+    # bench without the hook, so both fail. The reference-model benches hold
+    # no point at all, which needs no hook.
+    failed = []
+    empty = 0
+    for dat in data:
+        counts = {}
+        points = 0
+        with dat.open(errors="replace") as text:
+            for line in text:
+                points += line.startswith("C '")
+                if f"\x01f\x02{RESET_HOOK}\x01" in line:
+                    point = read_points_text(dat, [line])[0]
+                    counts[point["type"]] = counts.get(point["type"], 0) + point["count"]
+        if not points:
+            empty += 1
+            continue
+        for kind in ("user", "covergroup"):
+            if kind not in counts:
+                failed.append(f"{dat.stem}: no {kind} point of the reset hook in its data")
+            elif counts[kind]:
+                failed.append(f"{dat.stem}: {kind} point of the reset hook hit {counts[kind]} times, "
+                              "so its counts include the first reset")
+    print(f"reset hook: {len(data) - empty} data files checked, {empty} without points, "
+          f"{len(failed)} failures")
     return failed
 
 
@@ -271,7 +314,8 @@ def run_tests(test_list, build, cov):
     config.write_text("\n".join(['`verilator_config', 'coverage_off -file "dv/*"',
                                  'coverage_off -file "syn/*"'] + build_exclusions()) + "\n")
     wrapper = cov / "bin" / "verilator"
-    wrapper.write_text(f'#!/bin/sh\nexec {real} --coverage-line --coverage-user {config} "$@"\n')
+    wrapper.write_text(f'#!/bin/sh\nexec {real} --coverage-line --coverage-user '
+                       f'+define+MVU_COVERAGE {config} "$@"\n')
     wrapper.chmod(0o755)
 
     # Each run writes its own data file
@@ -346,21 +390,29 @@ def main():
                     str(merged)], check=True, stdout=subprocess.DEVNULL)
     print(f"{len(data)} data files, annotated sources in {cov / 'annotated'}")
 
-    failed += report(read_points(merged), read_exclusions())
+    failed += check_reset_start(data)
+    found, present = report(read_points(merged), read_exclusions())
+    failed += found
 
     # A miss listed in the known failures as "coverage <point>" (or
-    # "coverage <unit>" for a unit's figures) is reported and does not fail
+    # "coverage <unit>" for a unit's figures) is reported and does not fail.
+    # A listed point or unit that is absent from the data fails, because a
+    # run that never built it cannot show that it is still missed.
     known = read_known()
     listed = []
     for reason in failed:
         subject = reason.split(":")[0] if ":" in reason else reason.removesuffix(" not reached")
-        if subject in known:
+        if subject in known and subject in present:
             listed.append(subject)
             print(f"KNOWN ISSUE: {reason}")
         else:
             print(f"COVERAGE FAILED: {reason}")
     for subject in sorted(known - set(listed)):
-        print(f"NOTE: known coverage miss now met: {subject}")
+        if subject in present:
+            print(f"NOTE: known coverage miss now met: {subject}")
+        else:
+            print(f"COVERAGE FAILED: listed miss {subject} is not in the data of this run")
+            failed.append(f"listed miss {subject} absent")
     if len(listed) == len(failed):
         print(f"COVERAGE PASSED ({len(listed)} known misses)" if listed else "COVERAGE PASSED")
     sys.exit(0 if len(listed) == len(failed) else 1)

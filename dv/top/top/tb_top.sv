@@ -158,6 +158,11 @@ module tb_top
     .idle_o         (idle)
   );
 
+  tb_coverage_reset u_coverage_reset (
+    .clk_i (clk),
+    .rst_ni(rst_n)
+  );
+
   // Clock and cycle count. The count moves on the falling edge, so every
   // model sees the same value at the rising edge.
   always #5 clk = ~clk;

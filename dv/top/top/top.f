@@ -8,5 +8,6 @@ dv/top/tb_core.sv
 dv/top/tb_tlb.sv
 dv/top/tb_axi_mem.sv
 dv/top/tb_port_checks.sv
+dv/tb_coverage_reset.sv
 dv/top/top/tb_top.sv
 dv/top/top/tb_top_cover.sv

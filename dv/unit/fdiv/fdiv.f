@@ -9,4 +9,5 @@ rtl/mvu_fdiv_iter.sv
 rtl/mvu_fdiv_lane.sv
 rtl/mvu_fdiv.sv
 dv/ref/mvu_ref_fp_pkg.sv
+dv/tb_coverage_reset.sv
 dv/unit/fdiv/tb_fdiv.sv

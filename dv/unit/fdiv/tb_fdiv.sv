@@ -52,6 +52,11 @@ module tb_fdiv;
       .cpl_o       (cpl)
   );
 
+  tb_coverage_reset u_coverage_reset (
+      .clk_i (clk),
+      .rst_ni(rst_n)
+  );
+
   // Vector sets
   typedef struct {
     string     op;

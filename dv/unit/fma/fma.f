@@ -10,4 +10,5 @@ rtl/mvu_fma_core.sv
 rtl/mvu_fma_lane.sv
 rtl/mvu_fma_wb.sv
 rtl/mvu_fma.sv
+dv/tb_coverage_reset.sv
 dv/unit/fma/tb_fma.sv

@@ -49,6 +49,11 @@ module tb_fma;
       .cpl_o       (cpl)
   );
 
+  tb_coverage_reset u_coverage_reset (
+      .clk_i (clk),
+      .rst_ni(rst_n)
+  );
+
   // One reference vector
   typedef struct {
     string  op;

@@ -49,6 +49,11 @@ module tb_imul;
       .cpl_o       (cpl)
   );
 
+  tb_coverage_reset u_coverage_reset (
+      .clk_i (clk),
+      .rst_ni(rst_n)
+  );
+
   // Test knobs
   string                          test_name;
   int                             seed;

@@ -13,5 +13,6 @@ dv/formal/mvu_fifo_check.sv
 dv/formal/mvu_fifo_bind.sv
 dv/formal/mvu_issue_retire_check.sv
 dv/formal/mvu_issue_retire_bind.sv
+dv/tb_coverage_reset.sv
 dv/unit/issue/issue_bench.sv
 dv/unit/issue/tb_issue.sv

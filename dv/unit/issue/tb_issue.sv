@@ -14,6 +14,11 @@ module tb_issue;
       .rst_n(rst_n)
   );
 
+  tb_coverage_reset u_coverage_reset (
+      .clk_i (clk),
+      .rst_ni(rst_n)
+  );
+
   // Cycle watchdog
   initial begin
     repeat (400000) @(posedge clk);

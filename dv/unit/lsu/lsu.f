@@ -22,4 +22,5 @@ dv/formal/mvu_lsu_load_check.sv
 dv/formal/mvu_lsu_load_bind.sv
 dv/formal/mvu_lsu_store_check.sv
 dv/formal/mvu_lsu_store_bind.sv
+dv/tb_coverage_reset.sv
 dv/unit/lsu/tb_lsu.sv

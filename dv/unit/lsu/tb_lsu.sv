@@ -223,6 +223,11 @@ module tb_lsu
       .idle_o         (data_idle)
   );
 
+  tb_coverage_reset u_coverage_reset (
+      .clk_i (clk),
+      .rst_ni(rst_n)
+  );
+
   // Unused requester channels of this pair
   for (genvar index = 0; index < NUM_RQ; index++) begin : g_unused_rq
     if (index != RQ_LPX && index != RQ_LDX && index != RQ_LDW && index != RQ_STD) begin : g_tie

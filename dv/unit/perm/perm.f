@@ -24,4 +24,5 @@ rtl/mvu_perm_mask.sv
 rtl/mvu_perm.sv
 dv/ref/mvu_ref_fp_pkg.sv
 dv/ref/mvu_ref_pkg.sv
+dv/tb_coverage_reset.sv
 dv/unit/perm/tb_perm.sv

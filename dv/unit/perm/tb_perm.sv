@@ -62,6 +62,11 @@ module tb_perm;
       .cpl_o       (cpl)
   );
 
+  tb_coverage_reset u_coverage_reset (
+      .clk_i (clk),
+      .rst_ni(rst_n)
+  );
+
   // Instruction table
 
   typedef enum int {

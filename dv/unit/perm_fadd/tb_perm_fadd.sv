@@ -53,6 +53,11 @@ module tb_perm_fadd;
       .invalid_o(widen_invalid)
   );
 
+  tb_coverage_reset u_coverage_reset (
+      .clk_i (clk),
+      .rst_ni(rst_n)
+  );
+
   // One reference vector
   typedef struct {
     string           op;

@@ -73,6 +73,11 @@ module tb_seq;
       .mem_idle_o       (mem_idle)
   );
 
+  tb_coverage_reset u_coverage_reset (
+      .clk_i (clk),
+      .rst_ni(rst_n)
+  );
+
   initial clk = 1'b0;
   always #(ClockPeriod / 2) clk = ~clk;
 

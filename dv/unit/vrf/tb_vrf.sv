@@ -130,6 +130,11 @@ module tb_vrf;
     .rd_done_o   (rd_done)
   );
 
+  tb_coverage_reset u_coverage_reset (
+    .clk_i (clk),
+    .rst_ni(rst_n)
+  );
+
   // Knobs, in percent per cycle unless noted
   int                        p_inst = 50;
   int                        p_req = 70;

@@ -12,4 +12,5 @@ rtl/mvu_vrf.sv
 +incdir+dv/formal
 dv/formal/mvu_vrf_arb_check.sv
 dv/formal/mvu_vrf_arb_bind.sv
+dv/tb_coverage_reset.sv
 dv/unit/vrf/tb_vrf.sv

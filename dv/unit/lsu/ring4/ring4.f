@@ -13,5 +13,6 @@ rtl/mvu_lsu_store_beat.sv
 rtl/mvu_lsu_store.sv
 rtl/mvu_lsu_data_skid.sv
 rtl/mvu_lsu_data.sv
+dv/tb_coverage_reset.sv
 dv/unit/lsu/tb_lsu.sv
 dv/unit/lsu/ring4/tb_ring4.sv

@@ -16,6 +16,14 @@ module tb_ram;
 
   always #5 clk = ~clk;
 
+  // There is no reset, so the hook is released at the first clock edge and
+  // counting starts at the second, the first at which the RAMs sample
+  // driven inputs
+  tb_coverage_reset u_coverage_reset (
+      .clk_i (clk),
+      .rst_ni(cyc > 0)
+  );
+
   for (genvar cfg = 0; cfg < NumConfigs; cfg++) begin : g_cfg
     localparam int Depth = int'(Depths[16*cfg+:16]);
     localparam int Width = int'(Widths[16*cfg+:16]);

@@ -11,5 +11,6 @@ rtl/mvu_vrf_collect.sv
 rtl/mvu_vrf_read_arb.sv
 rtl/mvu_vrf_write_arb.sv
 rtl/mvu_vrf.sv
+dv/tb_coverage_reset.sv
 dv/unit/vrf/tb_vrf.sv
 dv/unit/vrf/vrf_macro/tb_vrf_macro.sv
