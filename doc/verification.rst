@@ -739,7 +739,10 @@ A cover point or unit figure that misses its target and has no fix yet is
 listed in ``dv/known_failures.txt`` as ``coverage <point>`` (or
 ``coverage <unit>``) with its reason. The report prints it as a known issue
 and it does not fail the target, and a listed miss that is met again is
-noted, as the test runner does for tests.
+noted, as the test runner does for tests. A listed point or unit that is not
+in the data at all fails, because a run that never built it cannot show
+that it is still missed. This happens with a ``COV_LIST`` that leaves out the
+bench holding the point.
 
 Only ``rtl/*.sv`` is counted for lines and branches. The testbench code is
 built without line coverage, which keeps the top-level bench small, but its
@@ -748,6 +751,37 @@ writes no data, so what only that test reaches is missing from the figures.
 
 Counting
 --------
+
+Counting starts when the first reset of a run has ended. Every flop starts
+with a random value, so a point reached before then shows only what random
+state can do. Each bench holds ``tb_coverage_reset``
+(``dv/tb_coverage_reset.sv``), which watches the bench's ``rst_n`` and, at
+the first rising clock edge after its first rise, clears every counter of
+the run through ``zero()`` of Verilator's coverage context. That takes in
+lines, branches, cover properties and covergroup bins. A rise at time 0
+comes from the random initial value and is skipped. We clear at the clock
+edge and not at the release itself, because Verilator counts the cover
+properties of a clock edge after the processes that the edge wakes, so a
+property of the release edge would still count its sampled reset values.
+The points reached between the release and that edge are lost, which is
+at most one cycle of each run.
+
+Because of this, a reset arm (``if (!rst_ni)``) is counted only when a test
+resets again later in its run, as ``top/top mem_reset``, ``unit/issue
+reset``, ``unit/vrf reset`` and ``unit/perm_fadd reset`` do. The RAM wrapper
+bench has no reset, so its hook is released at the first clock edge and
+counting starts at the second, the first at which the RAMs sample inputs
+that the bench has driven. The reference-model benches hold no RTL and
+write no points, so they have no hook.
+
+The hook has one cover property and one covergroup bin of its own, both hit
+at every clock edge up to the release and at none after it. They are left
+out of the cover point figures. Instead the report reads them in every data
+file that holds points, and fails a run whose file lacks either (its bench
+has no hook) or holds a count of either (the counters were not cleared).
+The clear is a line of C++ that needs Verilator's coverage runtime, which
+only a coverage build compiles in, so it is built only when
+``MVU_COVERAGE`` is defined. ``dv/coverage.py`` defines it for every bench.
 
 The data files are merged with ``verilator_coverage``, which also writes
 annotated copies of the sources with missed points to ``coverage/annotated``
@@ -776,6 +810,8 @@ below 90 % and every cover point not reached. It fails when
 * a cover point was not reached, or an illegal bin was hit,
 * a test fails that is not a known failure, or a test passed without
   writing data,
+* a data file lacks the reset hook's points or holds a count of them,
+* a listed miss is not in the data,
 * a line of the exclusion file cannot be parsed or matches no point.
 
 Cover points are read from the merged data file, because
@@ -800,7 +836,11 @@ lines it left uninstrumented.
 
 We exclude code that cannot run in the built design, such as a ``default``
 arm that the encoding leaves unreachable, functions evaluated only at
-elaboration and the checking code under ```ifndef SYNTHESIS``. One rule
+elaboration and the checking code under ```ifndef SYNTHESIS``. Unreachable
+means unreachable once reset has been applied. The ``default`` arm of the
+write arbiter's placement (``mvu_vrf_write_arb``) is reached by the random
+state before the first reset in ``top/top ialu 2`` and ``ldst 2``, which is
+not counted, and the report shows it with no reached point. One rule
 covers a gap of the tool: Verilator 5.052 counts an arm after its last
 statement, so an arm that ends in ``return`` never counts, even when it
 runs. The small helpers of the FMA core that place the element sections

@@ -319,13 +319,11 @@ Each line is a known gap of this build and its reason.
 - `make elab` checks after `opt` and `memory -nomap` only. A driver that
   `fsm`, `wreduce`, `peepopt`, `alumacc` or `share` would strip is seen by
   synthesis, not by `make elab`.
-- Coverage counts a point reached before reset, with random initial values,
-  as covered. The exclusion of the `default` arm of `mvu_vrf_write_arb`
-  claims it unreachable, yet `top/top ialu 2` and `ldst 2` reach it, most
-  likely in that way. The exclusion of arms that end in `return` removes 109
-  points that Verilator cannot count. With a partial `COV_LIST`,
-  `dv/coverage.py` reports a listed miss as met when the point is not in the
-  run at all.
+- Coverage counts from the first clock edge after the first reset of each
+  run has ended, so the reset arms of the design count only through the few
+  tests that reset again under traffic, and what a run reaches between the
+  release and that edge is not counted. The exclusion of arms that end in
+  `return` removes 109 points that Verilator cannot count.
 - Chaining from the ALU to a store at LMUL 8 measures 3 cycles inside the
   block, at its target with no margin, but the wait is not in the chaining
   loop. In `top/top chain_latency 1` the store's first data request reaches
