@@ -764,7 +764,10 @@ edge and not at the release itself, because Verilator counts the cover
 properties of a clock edge after the processes that the edge wakes, so a
 property of the release edge would still count its sampled reset values.
 The points reached between the release and that edge are lost, which is
-at most one cycle of each run.
+at most one cycle of each run. Verilator 5.052 increments the block point of
+some ``always_comb`` blocks only in its time-0 initial evaluation, never in
+the cycle evaluation, so such a point reads 0 after the clear although the
+block runs (all 8 block points of ``mvu_vrf_age_arb``, for example).
 
 Because of this, a reset arm (``if (!rst_ni)``) is counted only when a test
 resets again later in its run, as ``top/top mem_reset``, ``unit/issue

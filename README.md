@@ -139,8 +139,8 @@ the register header for software in `sw/mvu_csr.h`.
 | FMA acceptance run, one million sets per operation, format and rounding mode (design-review row R13) | no mismatch, at least 30% special | 0 mismatches in 270,000,000 sets over 270 combinations, 69% special (at least 47% in each) | `make fpvec` with `FPVEC_BENCHES=fma` |
 | reduction FP adder acceptance run, one million sets per combination | no mismatch, at least 30% special | 0 mismatches in 55,000,000 sets over 55 combinations, 57.7% special (at least 54.5% in each) | `make fpvec` with `FPVEC_BENCHES=perm_fadd` |
 | FP divide unit acceptance run, one million sets per operation, format and rounding mode | no mismatch, at least 30% special | 0 mismatches in 258,000,000 sets over 258 combinations, 36.0% special (at least 35.0% in each) | `make fpvec` with `FPVEC_BENCHES=fdiv` |
-| line and branch coverage of the RTL over the test list | 90% per unit and for the block | block 99.7% lines, 99.5% branches; lowest unit `mvu_vrf` 96.7% lines, 95.1% branches | `make coverage` |
-| cover points (cover properties and covergroup bins) | every point reached | 55 of 55 properties, 218 of 218 bins | `make coverage` |
+| line and branch coverage of the RTL over the test list, counted from the end of each run's first reset | 90% per unit and for the block | block 94.6% lines, 99.4% branches; `mvu_vrf` 74.8% lines and `mvu_seq` 85.7% lines miss the target (see known issues), lowest branches `mvu_vrf` 95.1% | `make coverage` |
+| cover points (cover properties and covergroup bins), counted from the end of each run's first reset | every point reached | 55 of 55 properties, 218 of 218 bins | `make coverage` |
 | formal proofs | every task proved | 17 of 17 (3 more tasks run only with `FORMAL_FULL=1`) | `make formal` |
 | protocol models on the registered kill, commit and pre-pass rules | no counterexample | none (message model 106,674 states, memory-path model 57,303 states); each of the six decision variants gives its expected counterexample | `make model` |
 | mutants M02 and M09, equivalence with the design | proved equivalent or killed | both proved equivalent on this RTL (995 and 33 partitions) | `dv/mutants/prove.sh` |
@@ -324,6 +324,17 @@ Each line is a known gap of this build and its reason.
   tests that reset again under traffic, and what a run reaches between the
   release and that edge is not counted. The exclusion of arms that end in
   `return` removes 109 points that Verilator cannot count.
+- `make coverage` fails on the line figures of `mvu_vrf` and `mvu_seq`
+  since counting starts after reset. Verilator 5.052 increments the block
+  point of some `always_comb` blocks only in its time-0 initial evaluation
+  (`_eval_initial`) and never in the cycle evaluation, so those points read
+  0 although the blocks run. The generated code shows this for the blocks
+  of `mvu_vrf_age_arb`, which lose all 8 of their points. The other 60
+  missed block points in files below 90% (28 more in `mvu_vrf`, 6 in
+  `mvu_seq` and its scoreboard, 26 in five other units) were not each
+  traced to the same cause. No test can reach such a point, so it needs a
+  rule in `dv/coverage_exclude.txt` like the one for `return` arms, which
+  is not written yet.
 - Chaining from the ALU to a store at LMUL 8 measures 3 cycles inside the
   block, at its target with no margin, but the wait is not in the chaining
   loop. In `top/top chain_latency 1` the store's first data request reaches
