@@ -769,9 +769,10 @@ some ``always_comb`` blocks only in its time-0 initial evaluation, never in
 the cycle evaluation, so such a point reads 0 after the clear although the
 block runs (all 8 block points of ``mvu_vrf_age_arb``, for example).
 
-Because of this, a reset arm (``if (!rst_ni)``) is counted only when a test
-resets again later in its run, as ``top/top mem_reset``, ``unit/issue
-reset``, ``unit/vrf reset`` and ``unit/perm_fadd reset`` do. The RAM wrapper
+Since counting starts after the first reset, a reset arm (``if (!rst_ni)``)
+is counted only when a test resets again later in its run, as
+``top/top mem_reset``, ``unit/issue reset``, ``unit/vrf reset`` and
+``unit/perm_fadd reset`` do. The RAM wrapper
 bench has no reset, so its hook is released at the first clock edge and
 counting starts at the second, the first at which the RAMs sample inputs
 that the bench has driven. The reference-model benches hold no RTL and
