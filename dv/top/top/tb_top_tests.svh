@@ -1784,6 +1784,43 @@
     finish();
   endtask
 
+  // WAR on v0: a masked vsub at LMUL 8 waits on a slow vs1 while a younger
+  // load writes v0, which the vsub reads as its mask and in one shape as vs2
+  // too. Each round is dumped and compared on its own.
+  task automatic test_war_v0();
+    /*verilator no_inline_task*/
+    prologue();
+    env.mem_lat_min = 20;
+    env.mem_lat_max = 200;
+    for (int round = 0; round < 32; round++) begin
+      int shape = round / 8;
+      bit [63:0] slow_base = VA_DATA + 64'(env.rng.range(0, 63) * 64);
+      bit [63:0] load_base = VA_DATA + 64'h2000 + 64'(round * 256);
+
+      // Slow mask-load producer, then a chained vor into vs1
+      set_config(env.rng.range(200, 256), 16, 3, 1'b1, 1'b0);
+      env.add(vlm(8, slow_base));
+      env.add(op_vi("vor", F6_VOR, 8, 8, 5'd8));
+
+      // Shapes: v0 as vs2 and mask with a move behind, the same without
+      // the move, v0 as mask only, v0 as vs2 only
+      case (shape)
+        0: begin
+          env.add(op_vv("vsub", F6_VSUB, 24, 0, 8, 1'b0));
+          env.add(vmvnr(16, 8, 8));
+        end
+        1: env.add(op_vv("vsub", F6_VSUB, 24, 0, 8, 1'b0));
+        2: env.add(op_vv("vsub", F6_VSUB, 24, 16, 8, 1'b0));
+        default: env.add(op_vv("vsub", F6_VSUB, 24, 0, 8));
+      endcase
+      env.add(vload(16, 0, load_base));
+
+      for (int r = 0; r < 32; r += 8) env.add(vs_whole(8, r, VA_DUMP + 64'(r * 64)));
+      env.add(ctl_item(IT_CHECK));
+    end
+    finish();
+  endtask
+
   // ------------------------------------------------------------------
 
   task automatic run_test(string name);
@@ -1831,6 +1868,7 @@
       "kill_cycle": test_kill_cycle();
       "kill_load": test_kill_load();
       "vmvnr_after_fault": test_vmvnr_after_fault();
+      "war_v0": test_war_v0();
       default: begin
         bit found;
         // The FP tests are inlined, so they run in a fork of their own to get
