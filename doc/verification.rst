@@ -1396,47 +1396,61 @@ cost it about 6 % of its own throughput in ``unit/perm compress 1`` and
 Whole-design synthesis
 ----------------------
 
-``make synth`` of the whole of ``mvu_top`` last ran on the RTL at the start
-of this build. That RTL is the previous build's with its commit-pointer
-registers, before the other unit-boundary registers of this build. The run
-gives 799,911 cells and a worst setup slack of +151 ps at the slow corner,
-with no failing endpoint among 70,044.
-
-The worst path lies inside ``mvu_imul``, from the operand stage into its
-divider's quotient register. This build shortens it by registering the
-divider's table entry at operand capture. The worst path across a unit
-boundary (+234 ps) runs from the state of the reduction engine in
-``mvu_perm`` into an operand collector of ``mvu_vrf``, and ``mvu_perm`` now
-sends its requests from a register.
+``make synth`` of the whole of ``mvu_top`` was run on the RTL at the start of
+this build, that is the previous build's with all its unit-boundary
+registers and before the in-order completion of empty instructions. It gives
+816,414 cells, and it does not meet 400 MHz. The worst setup slack at the
+slow corner is -186 ps, and 44 of 74,386 endpoints fail, all inside the mask
+engine of ``mvu_perm``. They run from the head pointer of its beat slots
+through the step logic (``mvu_perm_mask_step``) into the write payload, the
+edge and the run count registers (-186, -177, -174 and -17 ps). The same
+engine meets the clock in ``make synth-mvu_perm`` with +85 ps, so the gap
+is the difference between the two runs' mapping of the same RTL, and the
+path must be shortened in the RTL. Every other unit meets the clock, the
+least by ``mvu_ialu`` (+193 ps, inside the unit), and the ports by +1,257 ps.
+Paths between units meet it by +495 ps or more (``mvu_fma`` into an operand
+collector of ``mvu_vrf``).
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20
+   :widths: 30 20 20
 
    * - Unit
      - Cells
+     - Worst setup slack
    * - ``mvu_fma``
-     - 153,827
+     - 153,939
+     - +596 ps
    * - ``mvu_imul``
-     - 128,150
+     - 130,297
+     - +743 ps
    * - ``mvu_vrf``
-     - 106,415
+     - 106,854
+     - +495 ps
    * - ``mvu_fdiv``
-     - 104,555
+     - 106,731
+     - +560 ps
    * - ``mvu_perm``
-     - 69,619
+     - 75,096
+     - -186 ps
    * - ``mvu_lsu_data``
-     - 65,275
+     - 66,571
+     - +416 ps
    * - ``mvu_seq``
-     - 51,559
+     - 53,960
+     - +903 ps
    * - ``mvu_ialu``
-     - 47,914
+     - 49,990
+     - +193 ps
    * - ``mvu_lsu_addr``
-     - 39,474
+     - 40,010
+     - +367 ps
    * - ``mvu_issue``
-     - 32,846
+     - 32,965
+     - +643 ps
    * - top level
-     - 277
+     - 1
+     -
 
 The largest parts in that run are these.
 
@@ -1447,25 +1461,27 @@ The largest parts in that run are these.
    * - Part
      - Cells
    * - lanes of ``mvu_fma``
-     - 144,121
+     - 144,203
    * - lanes of ``mvu_fdiv``
-     - 92,933
-   * - lanes of ``mvu_imul``, with its divider
-     - 92,110 (divider 17,736)
-   * - lanes of ``mvu_ialu``
-     - 35,420
+     - 93,869
+   * - lanes of ``mvu_imul``, and its divider
+     - 92,714 and 17,676
    * - operand collectors of ``mvu_vrf``
-     - 82,562
+     - 83,068
    * - scoreboard of ``mvu_seq``
-     - 39,201
-   * - own control of the memory units
-     - 25,546 in ``mvu_lsu_data``, 16,439 in ``mvu_lsu_addr``
-   * - walker of the memory units
-     - 19,120
-   * - store beat stage of the memory units
-     - 16,619
+     - 38,888
+   * - lanes of ``mvu_ialu``
+     - 35,868
+   * - load and store sides of ``mvu_lsu_data``
+     - 33,832 and 30,731
+   * - walker of ``mvu_lsu_addr``
+     - 18,897
+   * - retire table of ``mvu_issue``
+     - 15,301
    * - the three engines of ``mvu_perm``
-     - 24,643, 24,589 and 19,412
+     - 24,990, 24,580 and 17,759
+
+The netlist tests (see `Netlist tests`_) were not run on this netlist.
 
 Layout runs
 -----------
@@ -1489,10 +1505,16 @@ The other nine stand as follows.
    * - ``mvu_perm_mask``
      - stopped in detailed routing at 1,592 violations after its second
        iteration, for lack of time and memory on a shared machine
-   * - ``mvu_perm_red``, ``mvu_perm_move``
+   * - ``mvu_perm_move``
+     - 22,516 cells. On this build's RTL it ran to global routing with a
+       worst setup slack of +24.75 ps at the slow corner and no hold
+       violation (estimated parasitics). Detailed routing was stopped at 4,046
+       violations, 60 % through its first iteration, because the machine ran
+       out of memory.
+   * - ``mvu_perm_red``
      - ran to global routing with positive slack at both corners (estimated
-       parasitics) on the previous build's RTL. This build changed all three
-       permutation engines, so they must be laid out again.
+       parasitics) on the previous build's RTL, which this build changed, so
+       it must be laid out again
    * - ``mvu_vrf_lane``, ``mvu_issue``, ``mvu_lsu_addr``, ``mvu_fma_lane``,
        ``mvu_lsu_data``
      - not started

@@ -149,6 +149,7 @@ redesigned.
 | `mvu_perm` | 75,029 | 70,000 | +85 ps |
 | `mvu_lsu_addr` | 40,438 | 40,000 | +420 ps |
 | `mvu_lsu_data` | 65,660 | 65,000 | +331 ps |
+| `mvu_top`, whole, `make synth` at this build's start | 816,414 | about 800,000 | -186 ps (44 endpoints in `mvu_perm`) |
 
 ### Layout
 
@@ -165,8 +166,8 @@ violation, and setup and hold slack are positive at the slow (WC) and fast
 
 ### Netlist tests
 
-Both netlist tests pass on the netlist of the whole-design `make synth` run at
-this build's start. `make netlist-test` runs `top/top smoke 1` on it in
+Both netlist tests passed on the netlist of the previous build's whole-design
+`make synth` run, and were not run on this build's. `make netlist-test` runs `top/top smoke 1` on it in
 Verilator, and `make netlist-reset` brings it out of reset from unknown state in
 Icarus with all 12 control outputs known, `resp_o` included. With
 `NETLIST_UNIT`, the `make synth-<unit>` netlists of `mvu_fma` and `mvu_issue`
@@ -203,9 +204,11 @@ the longer story where there is one.
   cycle inside the block.
 - The dispatch buffer of `mvu_seq` is checked by simulation assertions only,
   because the sequencer proof does not model it.
-- `make synth` of the whole design was last completed on the RTL at the start
-  of this build, before most of its unit-boundary registers, so the whole
-  block's timing with them is not measured.
+- `make synth` of the whole design misses 400 MHz by 186 ps (44 failing
+  endpoints, all in the mask engine of `mvu_perm`, from its beat-slot head
+  through `mvu_perm_mask_step` into its write registers), because the path
+  that meets the clock with +85 ps when the unit is synthesized alone is
+  mapped deeper in the whole design. The RTL fix is not made yet.
 - `make pnr` has completed three units of twelve (layout table), because a
   unit takes two to three hours with two threads on a shared machine.
 - Fast-corner timing of XOR2, XNOR2 and half-adder cells may be off, because
