@@ -999,6 +999,8 @@
   task automatic test_random_mem();
     /*verilator no_inline_task*/
     bit more;
+    int count;
+    if (!$value$plusargs("instructions=%d", count)) count = 400;
     prologue();
     random_map(1'b1);
     map_index_pages();
@@ -1017,7 +1019,7 @@
     env.tlb_ready_pct = env.rng.range(40, 90);
     env.resp_stall_pct = env.rng.range(10, 50);
     do begin
-      random_mem_stream(400);
+      random_mem_stream(count);
       repeat (2) begin
         wait_cycles(env.rng.range(2000, 8000));
         if (!env.done) pulse_reset(env.rng.range(1, 4));
