@@ -675,8 +675,11 @@ package mvu_tb_pkg;
       for (int r = 0; r < 32; r += 8) add(vl_whole(8, 64, r, VA_INIT + 64'(r * 64)));
     endfunction
 
-    // End state: every register to the dump area, every CSR read back
+    // End state: every register to the dump area, every CSR read back. A
+    // random stream can end on a vstart write, and the first whole-register
+    // store would then skip its low bytes, so vstart is cleared first.
     function void add_final_dump();
+      add(csrwi(CSR_VSTART, 5'd0));
       for (int r = 0; r < 32; r += 8) add(vs_whole(8, r, VA_DUMP + 64'(r * 64)));
       foreach (csr_list[k]) add(csrr(csr_list[k]));
       add(ctl_item(IT_CHECK));

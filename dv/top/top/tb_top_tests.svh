@@ -326,7 +326,6 @@
     longint target;
     more = 1'b0;
     if (!$value$plusargs("cycles=%d", target)) return;
-    env.add(csrwi(CSR_VSTART, 5'd0));
     env.add_final_dump();
     run_program();
     more = !env.failed && env.cycle < target;
