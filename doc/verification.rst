@@ -83,9 +83,10 @@ grows past what it checks is shortened, and it must still reach the cover
 points and coverage it reached before. Two tests were shortened this way.
 
 ``top/top random_mem`` draws a stream of 400 memory, ALU, ``vset`` and CSR
-instructions per seed, where it drew 1,200. Each seed still takes its two
-resets in the middle of traffic. The eight seeds answer 518 to 554
-instructions in 19,505 to 91,759 cycles, with 113 to 193 traps, 166 to 255
+instructions per seed, where it drew 1,200, and ``+instructions=<n>`` sets
+another count. Each seed still takes its two resets in the middle of
+traffic. The eight seeds answer 519 to 555 instructions in 19,551 to 91,759
+cycles, with 113 to 193 traps, 166 to 255
 kills and 35 to 65 TLB faults each, where they ran 111,005 to 234,453
 cycles. In the coverage build they took 5 to 22 s of CPU time, against 29
 to 60 s. We compared the coverage data of every run of the list. The new
@@ -93,9 +94,14 @@ seeds miss five points that the old ones reached, the C1 property
 ``c1_seg8_resume_mid_register`` (reached by one old seed) and four line and
 branch points of ``mvu_lsu_addr_elem`` (lines 158 to 184). ``top/top
 mem_fault 1`` and ``top/top mem_resume 1`` reach all five, so the figures of
-the list do not change. With 300 instructions seed 4 failed its final
-register compare (v0 bytes 60 to 63 read as zero at cycle 20,193), so 400 is
-the shortest count tried at which every seed passes.
+the list do not change. Every seed also passes at 300 instructions.
+
+A random stream can end on a write of ``vstart``, and a whole-register store
+counts ``vstart`` in bytes. The final register dump therefore clears
+``vstart`` before its first ``vs8r.v``, because otherwise that store would
+leave the low bytes of v0 out of the dump area and the compare would read
+them as zero. Seed 4 at 300 instructions ends on ``csrwi vstart, 4`` and
+failed this way before the clear was added.
 
 ``top/top perm_fred_nan 1`` runs each of its four NaN patterns in one rounding
 mode, a different one per SEW, and its three zero patterns in all five. A NaN

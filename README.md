@@ -235,9 +235,6 @@ the longer story where there is one.
   when the point is not in the run at all.
 - Chaining from the ALU to a store at LMUL 8 is at its 3-cycle target with no
   margin, because of the store's own start-up in the memory units.
-- `top/top random_mem` draws 400 instructions per seed. With 300, seed 4
-  fails its final register compare (bytes 60 to 63 of v0 read as zero at
-  cycle 20,193), and the cause is not yet known.
 - `top/top mem_reset 1` passes, but its reset points follow the observed TLB
   and bus handshakes of one access, so a timing change elsewhere can move them
   off the state the test means to reach.
