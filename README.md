@@ -181,6 +181,11 @@ that fail on the current design stay in the suite and are listed in
 `dv/known_failures.txt`. The verification plan (section "Known issues") tells
 the longer story where there is one.
 
+- Data corruption: a masked instruction that also reads v0 as a source
+  releases v0 group 0 for WAR at that read, so a younger write of v0 reaches
+  the mask of its later steps (`top/top war_v0 1`, also `random 104` and
+  `random_units_fault 116`), because the units send `last` on the source
+  read while the mask still needs the group. The fix is not in this build.
 - Unit-stride segment accesses move about one byte per cycle at EEW 8, because
   the field buffers take and give one field element per cycle.
 - `bus_err_addr_o` comes straight from a register-file macro's output in the
@@ -241,6 +246,8 @@ the longer story where there is one.
   exclusion rule for them is not written yet.
 - Chaining from the ALU to a store at LMUL 8 is at its 3-cycle target with no
   margin, because of the store's own start-up in the memory units.
+- `random_units_fault 123` and `random 201` at 200,000 cycles fail on new
+  seeds and are not yet reduced, so they may show further faults.
 - `top/top mem_reset 1` passes, but its reset points follow the observed TLB
   and bus handshakes of one access, so a timing change elsewhere can move them
   off the state the test means to reach.
