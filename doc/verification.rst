@@ -1548,9 +1548,11 @@ Write of v0 under a masked reader of v0
 
 A sweep of the seven random top-level tests over new seeds (101 to 140 at
 their default length for five of them, 101 to 124 of ``random_perm`` and 101
-of ``random_mem``, and seed 201 of each at 200,000 cycles) failed six runs
-of 244 at default length and one of seven long runs. Five of the failures
-are one fault, reduced to ``top/top war_v0 1``: ``vsub.vv v24, v0, v8,
+of ``random_mem``, and seed 201 of each at 200,000 cycles) failed five runs
+of 244 at default length and one of seven long runs. Four of the failures
+(``random``, ``random_fault`` and ``random_illegal`` at seed 104 and
+``random_units_fault`` at seed 116) are one fault, and they pass on a trial
+copy of the RTL with the remedy below. It is reduced to ``top/top war_v0 1``: ``vsub.vv v24, v0, v8,
 v0.t`` at e16 and LMUL 8, with a slow operand, followed by ``vle16.v v0``.
 Groups 0 to 6 of v24 are right, and from group 7 on the mask bits come from
 the younger load. The units mark the source read of v0 group 0 as the
