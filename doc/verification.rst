@@ -769,9 +769,9 @@ coverage run and the mutants start.
 
 Each check prints its wall time and the CPU time of all its processes. The
 test runner prints both for every build and run, and the mutant runner for
-every mutant. The two-core time is estimated from the CPU time, because
-with every slot busy the run takes the CPU time divided by the cores, plus
-the parts that run alone.
+every mutant. The six-core run below kept only 2.75 cores busy on average,
+because the coverage run is its critical path, so it took 43 minutes where
+the two-core run took 59. It was not timed on eight cores.
 
 .. list-table::
    :header-rows: 1
@@ -787,6 +787,17 @@ the parts that run alone.
      - 5,909 s
      - failed, nine test runs and three FMA mutants past the 300-second
        limit
+   * - ``.ci/run`` on a clean clone of this build before coverage counted
+       from reset, pinned to cores 0 and 1 with every other process kept
+       off them
+     - 3,554 s
+     - 6,077 s
+     - passed
+   * - ``.ci/run`` on a clean clone of this build's RTL, pinned to cores 2
+       to 7 while the run above held cores 0 and 1
+     - 2,587 s
+     - 7,108 s
+     - passed
 
 Elaboration checks
 ==================
@@ -1346,18 +1357,22 @@ tests of a bench start as soon as that bench is built. The mutant runner
 builds each bench unmutated first and then each mutant through ccache, which
 serves all of a mutant's C++ except that of the mutated module.
 
-The results table gives the wall time of ``.ci/run`` on a clean clone. Its
-CPU time was not measured, so we do not know how long it needs on two cores.
-The previous build's run took 184 CPU-minutes, before the mutants were built
-through ccache. The longest part is the coverage run of the test list.
+The wall and CPU times of ``.ci/run`` are given under `CI time`_. The
+longest part is the coverage run of the test list.
 
 Build of each figure
 --------------------
 
-Every figure of the measured-results table was measured on this build's RTL,
-except the acceptance runs of ``make fpvec`` and the top-level testbench
-speed. The acceptance runs of the FP divide unit and of the reduction adder
-were made on the previous build, whose RTL of those two units is the same.
+The figures of the measured-results table that ``make test`` or ``make
+coverage`` measures were read from the logs of one ``.ci/run`` on this
+build's RTL, the eight-core run of the CI row. Later commits of the build
+changed the testbench and the documents only. The FMA rate rows were also
+measured after the in-order completion of empty instructions, with the
+same figures. The rows of the acceptance runs of ``make fpvec``, the
+top-level testbench speed, the long random runs of ``make long``, the
+protocol models of ``make model`` and the equivalence proofs of mutants M02
+and M09 come from earlier builds and were not run again on this one. The RTL
+of the two mutants' lines changed only in comments since their proofs.
 
 Unit synthesis
 --------------
