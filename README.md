@@ -210,7 +210,9 @@ the longer story where there is one.
   that meets the clock with +85 ps when the unit is synthesized alone is
   mapped deeper in the whole design. The RTL fix is not made yet.
 - `make pnr` has completed three units of twelve (layout table), because a
-  unit takes two to three hours with two threads on a shared machine.
+  unit takes two to three hours with two threads on a shared machine, and
+  `mvu_perm_move` was stopped in detailed routing when the machine ran out
+  of memory.
 - Fast-corner timing of XOR2, XNOR2 and half-adder cells may be off, because
   the fast-corner Liberty files have arcs on them that the slow-corner ones
   lack (STA-1111 warnings).
@@ -234,7 +236,7 @@ the longer story where there is one.
 - Coverage counts from the first clock edge after the first reset of each
   run, so the design's reset arms count only through the tests that reset
   again under traffic.
-- `mvu_vrf` (74.8%) and `mvu_seq` (85.7%) miss the 90% line target once
+- `mvu_vrf` (75.1%) and `mvu_seq` (85.7%) miss the 90% line target once
   counting starts after reset, because Verilator 5.052 counts some
   `always_comb` blocks only in its time-0 evaluation (shown for
   `mvu_vrf_age_arb`, not traced for the other 60 such points), and the
@@ -259,7 +261,7 @@ the longer story where there is one.
   each program at most one interrupt, so they cover no withdrawn request and
   cannot show a livelock under repeated kills.
 - The runners' limits are wall time, so other work on the machine can push a
-  run past them (verification plan, section "How make check runs").
+  run past them (verification plan, section "CI time").
 - `.ci/run` was not timed on eight cores, and on six it took 43 minutes,
   because the coverage run of the test list (2,568 s) is its critical path
   and the run kept only 2.75 cores busy on average.
