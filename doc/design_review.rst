@@ -9,9 +9,9 @@ the budgets, and reported each with a case that fails. Rows R1 to R14 are
 their findings, and every one was fixed in the plan before the RTL was
 written. A second review of the plan and the requirements found S1 to S6.
 Their fixes went into the specification and the RTL as the units were
-written, and the table gives the test that shows each one. Row V1 was added
-during verification, and its fix gives the rules of the specification that
-answer it.
+written, and the table gives the test that shows each one. Rows V1 and V2
+were added during verification. The fix of V1 gives the rules of the
+specification that answer it, and V2 is still open.
 
 A test is named ``<bench>/<test>``. For example ``issue/r5_vxsat`` is the
 test ``r5_vxsat`` of the testbench in ``dv/unit/issue``, run by the line
@@ -225,3 +225,16 @@ is marked as a known failure and is listed in ``dv/known_failures.txt``.
        (same unit), ``top/vl0_order_ialu`` (ALU), ``top/vl0_order_vstart``
        (memory accesses with ``vstart`` at or above vl, and the illegal
        arithmetic case)
+   * - V2
+     - ``vsub.vv v24, v0, v8, v0.t`` at e16 m8 with vl 235, its ``v8``
+       arriving late from a slow load, then ``vle16.v v0``. The
+       instruction reads v0 group 0 as a source at its first step and as
+       its mask at every step. The source read released the group for WAR,
+       so the younger load wrote v0 and the later steps took its bits as
+       their mask.
+     - high
+     - Not fixed in this build. A unit must keep ``last`` off a source read
+       of a v0 group while the mask of the same request still reads that
+       group, so that the mask's own last read releases it.
+     - ``top/war_v0`` (a known failure), found by a seed sweep of the random
+       top-level tests
