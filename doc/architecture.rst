@@ -771,6 +771,10 @@ hold:
 
 A read counts for WAR only at its last use (``last``, ``mask_last``). A v0
 group used as a mask is last used by the last step whose elements lie in it.
+A unit therefore sends no ``last`` on a source read of a v0 group that the
+mask of the same or a later step still reads (``vsub.vv v24, v0, v8, v0.t``),
+and the group is released by ``mask_last``, or at completion when vl ends
+before the mask reaches it.
 The index and mask operands of a memory instruction are last used by its data
 phase, not by its pre-pass. These conditions only ever clear over time, so a
 request once approved stays valid while it waits for a bank.

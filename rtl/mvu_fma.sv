@@ -283,6 +283,7 @@ module mvu_fma
     rq_d.mask_valid = head.mask_read;
     rq_d.mask_base = step_base;
     rq_d.mask_last = head.mask_read && (step_final || boundary);
+    rq_d = hold_mask_groups(rq_d);
     rq_d.dst_valid = 1'b1;
     rq_d.dst_group = {head.vd, 1'b0} + GROUP_IDX_W'(step);
     rq_d.ctx[StepW-1:0] = step;

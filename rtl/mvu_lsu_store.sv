@@ -173,6 +173,7 @@ module mvu_lsu_store
   logic [LSU_TAG_W-1:0] read_seen_tag_q;
   logic [2:0] read_seen_group_q, read_field_q;
   logic [GroupW-1:0] read_ask;
+  logic read_mask_holds;
 
   assign read_idx = run_read_q[IssueIdxW-1:0];
   assign read_run = issue_q[read_idx];
@@ -197,6 +198,9 @@ module mvu_lsu_store
   end
 
   assign read_ask = read_group + (GroupW'(read_field_q) << (read_run.seg_step + 1'b1));
+  assign read_mask_holds = mask_holds(
+      read_run.masked, group_first_elem(read_group, read_run.vreg, read_run.eew), read_ask
+  );
   assign read_group_end = !read_run.seg || read_field_q == read_run.seg_nf;
   assign read_issue = read_active && !read_skip && (!sd_rq_valid_q || sd_rq_ready_i);
   assign read_run_done = read_active && (read_skip ||
@@ -598,8 +602,8 @@ module mvu_lsu_store
         sd_rq_q.a.group <= read_ask;
         // The last group of a run is read again when the next run starts inside
         // it.
-        sd_rq_q.a.last <= read_group != read_group_last || read_run.last || read_end_offset == '0 ||
-            read_run.seg;
+        sd_rq_q.a.last <= (read_group != read_group_last || read_run.last || read_end_offset == '0 ||
+            read_run.seg) && !read_mask_holds;
         sd_rq_q.a.eew <= read_run.eew;
         sd_rq_q.mask_valid <= read_run.masked;
         sd_rq_q.mask_base <= group_first_elem(read_group, read_run.vreg, read_run.eew);

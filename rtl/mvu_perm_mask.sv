@@ -309,6 +309,8 @@ module mvu_perm_mask
         rq_d.dst_group = {head.vd, 1'b0};
       end
     endcase
+
+    rq_d = hold_mask_groups(rq_d);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -227,6 +227,8 @@ module mvu_perm_move_step
       rq_d.ctx[CTX_SOURCE] = 1'b1;
       if (head.kind == MOVE_DOWN) begin
         rq_d.b = source(vs2_base + GROUP_IDX_W'(head.src_skip), head.sew, 1'b1);
+        // A masked slide keeps v0 for the mask of its later steps
+        rq_d.b.last = head.vm || rq_d.b.group >= GROUP_IDX_W'(GROUPS_PER_REG);
       end else begin
         rq_d.b = source(vs2_base + GROUP_IDX_W'(fill_row), head.sew, 1'b0);
       end
@@ -282,6 +284,8 @@ module mvu_perm_move_step
         end
       endcase
     end
+
+    rq_d = hold_mask_groups(rq_d);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

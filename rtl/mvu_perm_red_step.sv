@@ -83,6 +83,7 @@ module mvu_perm_red_step
     rq_d.mask_valid = !vm_i;
     rq_d.mask_base = step_base;
     rq_d.mask_last = !vm_i && (step_final || next_base == 8'd0);
+    rq_d = hold_mask_groups(rq_d);
 
     rq_d.dst_valid = step_final;
     rq_d.dst_group = {vd_i, 1'b0};

@@ -710,4 +710,24 @@ package mvu_pkg;
     return 8 << sew;
   endfunction
 
+  // Last source reads of v0 under a mask. A v0 group that the mask of this
+  // step or a later one has still to read is not released by a source read,
+  // because a younger write would change the mask windows of the later steps.
+  // The mask's own last use releases it, or completion if vl stops short.
+  function automatic logic mask_holds(input logic mask_valid,
+                                      input logic [ELEM_IDX_W-1:0] mask_base,
+                                      input logic [GROUP_IDX_W-1:0] group);
+    return mask_valid && group < GROUP_IDX_W'(GROUPS_PER_REG) &&
+        group >= GROUP_IDX_W'(mask_base >> $clog2(GROUP_W));
+  endfunction
+
+  function automatic op_req_t hold_mask_groups(input op_req_t req);
+    op_req_t held;
+    held = req;
+    held.a.last = req.a.last && !mask_holds(req.mask_valid, req.mask_base, req.a.group);
+    held.b.last = req.b.last && !mask_holds(req.mask_valid, req.mask_base, req.b.group);
+    held.c.last = req.c.last && !mask_holds(req.mask_valid, req.mask_base, req.c.group);
+    return held;
+  endfunction
+
 endpackage
