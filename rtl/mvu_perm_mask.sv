@@ -342,10 +342,21 @@ module mvu_perm_mask
 
   // Operand beats
 
-  entry_t                             beat;
-  logic     [             SLOT_W-1:0] beat_slot;
-  logic                               beat_slot_valid;
-  logic     [$clog2(BeatSlots+1)-1:0] beat_slots_count;
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    perm_op_e          op;
+    vsew_e             sew;
+    logic              vm;
+    logic [VREG_W-1:0] vd;
+  } beat_t;
+
+  beat_t                              beat_q;
+  beat_t                              beat_push;
+  beat_t                              beat_queued;
+  logic                               beat_valid_q;
+  logic                               beat_queued_valid;
+  logic                               beat_direct;
+  logic     [$clog2(BeatSlots+1)-1:0] beat_queued_count;
   logic                               beat_first;
   logic                               beat_take;
   logic                               w_free;
@@ -378,25 +389,47 @@ module mvu_perm_mask
   logic     [         NumWindows-1:0] s_windows;
   logic                               s_full;
 
-  // Queue the slot of every issued step so the next beat's table entry comes
-  // from registers, because opnd_i.slot arrives late
+  // Beat fields of every issued step, queued behind a head register, because
+  // opnd_i.slot arrives late and a table read behind the queue's head pointer
+  // missed 400 MHz in the whole-design synthesis. The fields are fixed for the
+  // life of an instruction, so they are taken from the table at step issue.
+  assign beat_push = '{slot: order_slot, op: head.op, sew: head.sew, vm: head.vm, vd: head.vd};
+  assign beat_direct = !beat_valid_q || (beat_take && !beat_queued_valid);
+
   mvu_fifo #(
       .DEPTH (BeatSlots),
-      .data_t(logic [SLOT_W-1:0])
-  ) u_beat_slots (
+      .data_t(beat_t)
+  ) u_beat_queue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (1'b0),
-      .push_valid_i(step_issue),
+      .push_valid_i(step_issue && !beat_direct),
       .push_ready_o(beat_slots_ready),
-      .push_data_i (order_slot),
-      .pop_valid_o (beat_slot_valid),
+      .push_data_i (beat_push),
+      .pop_valid_o (beat_queued_valid),
       .pop_ready_i (beat_take),
-      .pop_data_o  (beat_slot),
-      .count_o     (beat_slots_count)
+      .pop_data_o  (beat_queued),
+      .count_o     (beat_queued_count)
   );
 
-  assign beat = table_q[beat_slot];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_valid_q <= 1'b0;
+    end else if (beat_take) begin
+      beat_valid_q <= beat_queued_valid || step_issue;
+    end else if (step_issue) begin
+      beat_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (beat_take && beat_queued_valid) begin
+      beat_q <= beat_queued;
+    end else if (step_issue && beat_direct) begin
+      beat_q <= beat_push;
+    end
+  end
+
   // The beat stays in the operand head register of mvu_perm until its step
   // moves to the write stage, so the engine reads it from its input and keeps
   // no copy.
@@ -405,10 +438,10 @@ module mvu_perm_mask
   assign opnd_ready_o = w_free;
   assign beat_take = op_advance;
 
-  assign op_op = beat.op;
-  assign op_sew = beat.sew;
-  assign op_vm = beat.vm;
-  assign op_vd = beat.vd;
+  assign op_op = beat_q.op;
+  assign op_sew = beat_q.sew;
+  assign op_vm = beat_q.vm;
+  assign op_vd = beat_q.vd;
   assign op_slot = opnd_i.slot;
   assign op_step = opnd_i.ctx[StepW-1:0];
   assign op_final = opnd_i.ctx[CtxFinal];
@@ -668,12 +701,12 @@ module mvu_perm_mask
 
   // Unused decode and entry fields
   logic unused_fields;
-  assign unused_fields = ^{head, beat, disp_uop.unit, disp_uop.lmul, disp_uop.eew_d,
+  assign unused_fields = ^{head, beat_q.slot, disp_uop.unit, disp_uop.lmul, disp_uop.eew_d,
                            disp_uop.eew_a, disp_uop.eew_b, disp_uop.mask_dst, disp_uop.vstart,
                            disp_uop.vta, disp_uop.vma, disp_uop.src_a, disp_uop.rs2,
                            disp_uop.frm, disp_uop.vxrm, disp_uop.mem, disp_uop.rd_groups,
                            disp_uop.wr_groups, opnd_i.c, opnd_i.ctx[CTX_W-1:CtxLimit+LimitW],
-                           order_count, beat_slots_count};
+                           order_count, beat_queued_count};
 
   // Checks
 
@@ -713,7 +746,8 @@ module mvu_perm_mask
   `MVU_ASSERT(PiecePending, w_valid_q && w_write_q |-> w_full_q || w_windows_q != '0, clk_i, rst_ni)
   `MVU_ASSERT(ScalarHeldOnce, disp_fire && disp_entry.kind == KIND_FROM_SCALAR |-> !scalar_held_q,
               clk_i, rst_ni)
-  `MVU_ASSERT(BeatSlotKnown, opnd_valid_i |-> beat_slot_valid && beat_slot == opnd_i.slot, clk_i,
+  `MVU_ASSERT(BeatQueueBehindHead, beat_queued_valid |-> beat_valid_q, clk_i, rst_ni)
+  `MVU_ASSERT(BeatSlotKnown, opnd_valid_i |-> beat_valid_q && beat_q.slot == opnd_i.slot, clk_i,
               rst_ni)
   `MVU_ASSERT(StepsOutFit, step_issue |-> steps_out_q != '1, clk_i, rst_ni)
   `MVU_ASSERT(StepsOutDrain, w_drain |-> steps_out_q != '0, clk_i, rst_ni)
