@@ -112,6 +112,434 @@ against 33 to 38 s. It reaches 2,449 coverage points as before, among them
 the ``signed_zeros`` bins of ``cg_fredosum`` at all three SEWs, which no
 other line fills.
 
+Tests
+=====
+
+Every line of ``dv/tests.list`` runs one of the tests below on one seed, and
+a test usually has a line per seed. A unit testbench compares every result
+with its own model or the reference model, and the checkers of the formal
+proofs are bound into the ``issue``, ``seq``, ``vrf`` and ``lsu`` benches.
+``make lint`` runs ``dv/doc_check.py``, which fails when a test of the list
+is missing from these tables, or when this plan or the design review names a
+test or line that the list does not hold.
+
+Issue unit
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - What it checks
+   * - ``unit/issue decode``
+     - the legality table of ``gen_decode_cases.py``, written by hand from
+       the specification and Spike's checks, with the trap or the uops and
+       register groups of every case
+   * - ``unit/issue widen_overlap``
+     - every vd below v16 against every narrow source of ``vwadd.vv`` and
+       ``vwadd.wv`` at every LMUL of e8
+   * - ``unit/issue kill``, ``unit/issue kill_cycle``
+     - kills with and without a commit pointer, and an issue in the kill
+       cycle, which is discarded, or in the next one, which waits for kill
+       done and decodes against the architectural CSRs
+   * - ``unit/issue trap_hold``, ``unit/issue trap_behind``
+     - an illegal instruction or a faulting load holds everything younger
+       until kill done, and memory instructions behind a fault stay
+       unanswered in the retire table
+   * - ``unit/issue r5_vxsat``, ``unit/issue r7_kill_trap``,
+       ``unit/issue s2_fault_after_kill``
+     - design-review cases R5, R7 and S2
+   * - ``unit/issue ff_trim``
+     - a fault-only-first load trims vl, and decode waits for it
+   * - ``unit/issue reset``
+     - reset in mid traffic, then an issue right after it
+
+Integer units
+-------------
+
+The ``ialu`` and ``imul`` benches drive their unit's dispatch, operand and
+write ports with random backpressure and compare each write with a model of
+their own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - What it checks
+   * - ``unit/ialu random``, ``unit/imul random``
+     - random instructions at every SEW and LMUL
+   * - ``unit/ialu stall``, ``unit/ialu dense``, ``unit/ialu stream``,
+       ``unit/imul stall``, ``unit/imul dense``, ``unit/imul stream``
+     - heavy backpressure, registers packed into 16 so hazards are dense,
+       and a stream with every port always ready
+   * - ``unit/ialu rate``, ``unit/imul rate``
+     - a full-rate stream of groups, against one group written per cycle
+       with 5 % and a fixed start-up allowed
+   * - ``unit/ialu widen_scalar``
+     - the widening scalar forms at every SEW and scalar sign
+   * - ``unit/ialu fixed``, ``unit/ialu fixed_stall``,
+       ``unit/ialu fixed_dense``
+     - fixed-point instructions under every ``vxrm``, also with heavy
+       backpressure and dense hazards
+   * - ``unit/ialu write_last``, ``unit/imul write_last``
+     - every group a slot writes ends with exactly one write marked last
+   * - ``unit/ialu vl0_order``, ``unit/imul vl0_order``
+     - empty instructions behind long ones complete in order, with the write
+       port held back
+   * - ``unit/ialu vl0_rate``
+     - the rate test with half of the adds empty
+   * - ``unit/imul divide``, ``unit/imul edge``
+     - divide and remainder alone, and all forms on zero, all-ones and the
+       extreme signed values
+
+FP units
+--------
+
+The FMA, FP divide and reduction adder benches read softfloatpy sets (see
+`FP vectors`_) and check the value and flags of every element.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - What it checks
+   * - ``unit/fma vectors``
+     - the CI sample of every FMA operation, format and rounding mode, split
+       over four lines
+   * - ``unit/fma stall``, ``unit/fma backpressure``
+     - a write port that is rarely ready, and backpressure on every port
+   * - ``unit/fma vl0``, ``unit/fma vl0_order``
+     - many vl 0 instructions, and empty instructions behind LMUL 8 work
+       completing in order
+   * - ``unit/fma write_last``
+     - the last mark of every write under write backpressure, masks and
+       vl 0
+   * - ``unit/fma widen_subnormal``
+     - the widening FP16 sets with a subnormal input (C4)
+   * - ``unit/fma rate``
+     - the ``vfmacc.vf`` stream at full rate
+   * - ``unit/fdiv vectors``
+     - the CI sample of every FP divide unit combination, and with no
+       ``+vectors`` a few sets per combination made by the bench
+   * - ``unit/fdiv stall``, ``unit/fdiv rate``
+     - heavy backpressure, and at least 95 operand groups taken per 100
+       cycles
+   * - ``unit/fdiv write_last``, ``unit/fdiv vl0_order``
+     - last marks, and empty instructions behind divides and square roots
+       at the largest LMUL
+   * - ``unit/perm_fadd vectors``, ``unit/perm_fadd gaps``,
+       ``unit/perm_fadd reset``
+     - the reduction adder's CI sample back to back, with issue gaps, and
+       with a reset in mid stream
+
+Permutation unit
+----------------
+
+``unit/perm`` takes its expected values from the reference model, and its
+other checks are given under `FP vectors`_.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - What it checks
+   * - ``unit/perm reduce``, ``unit/perm move``, ``unit/perm mask``,
+       ``unit/perm scalar``
+     - one engine at a time (reductions, slides and gathers, mask
+       instructions, scalar moves), with its edge cases
+   * - ``unit/perm compress``
+     - directed ``vcompress`` cases
+   * - ``unit/perm vl0``
+     - half of the instructions with vl 0
+   * - ``unit/perm random``, ``unit/perm stall``, ``unit/perm stream``
+     - all engines with random, heavy and no backpressure
+
+Memory units
+------------
+
+``unit/lsu`` runs ``mvu_lsu_addr`` and ``mvu_lsu_data`` with models of the
+TLB, the AXI memory and the register file, and compares memory and register
+contents with the reference model. ``unit/lsu/ring4`` runs the same tests
+with the load rings cut to 4 runs and 2 permission ranges.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - What it checks
+   * - ``unit/lsu random``, ``unit/lsu eew``, ``unit/lsu masked``,
+       ``unit/lsu vstart``, ``unit/lsu mask_ls``, ``unit/lsu whole``
+     - unit-stride accesses at random, at every EEW, masked, from
+       ``vstart``, mask loads and stores, and whole-register forms
+   * - ``unit/lsu ff``, ``unit/lsu page_fault``, ``unit/lsu misaligned``
+     - fault-only-first trims (R8), page and access faults, and misaligned
+       elements
+   * - ``unit/lsu alias``, ``unit/lsu order``, ``unit/lsu drain``
+     - two virtual pages of one frame (S5), a load and a store meeting
+       behind loads that fill the reorder buffer (R3), and a load behind a
+       completed store whose write response is slow
+   * - ``unit/lsu bus_error``
+     - SLVERR and DECERR with random interrupt clears
+   * - ``unit/lsu flush``, ``unit/lsu flush_busy``
+     - random kills, also while slow translations hold the commit pointer
+       in its data phase (R6)
+   * - ``unit/lsu reset``, ``unit/lsu reset_page``,
+       ``unit/lsu reset_page0``
+     - reset in mid traffic, and a first access after reset on the page of
+       a stale translation entry or on virtual page 0
+   * - ``unit/lsu bandwidth``, ``unit/lsu rate``
+     - the copy kernel of R10, and one strided or indexed element request
+       per cycle while the bus accepts
+   * - ``unit/lsu modes_basic``, ``unit/lsu modes_fault``,
+       ``unit/lsu modes_random``
+     - one small access of each strided, indexed and segment kind, faults at
+       chosen elements and fields, and all kinds mixed under kills,
+       backpressure and faults
+   * - ``unit/lsu strided``, ``unit/lsu indexed``, ``unit/lsu segment``
+     - random accesses of one kind, indexed at every index EEW
+   * - ``unit/lsu segment_beats``, ``unit/lsu segment_layout``
+     - unit-stride segment accesses move one beat per line and write each
+       group once, and their register layout at EMUL 2, resumed inside a
+       group and across a page boundary inside a segment
+   * - ``unit/lsu/ring4 random``, ``unit/lsu/ring4 ff``,
+       ``unit/lsu/ring4 flush``, ``unit/lsu/ring4 flush_busy``,
+       ``unit/lsu/ring4 drain``, ``unit/lsu/ring4 order``,
+       ``unit/lsu/ring4 alias``, ``unit/lsu/ring4 reset``,
+       ``unit/lsu/ring4 modes_fault``, ``unit/lsu/ring4 strided``,
+       ``unit/lsu/ring4 indexed``, ``unit/lsu/ring4 segment``,
+       ``unit/lsu/ring4 segment_layout``
+     - the tests of the same names on the smaller rings
+
+Register file
+-------------
+
+The tests of ``unit/vrf`` are described one by one in the bench's own notes
+(``dv/unit/vrf/README.rst``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - What it checks
+   * - ``unit/vrf random``, ``unit/vrf spread``,
+       ``unit/vrf narrow_mask``, ``unit/vrf backpressure``
+     - random traffic on all nine requesters and six write ports, mostly
+       spread sources, mostly narrow and mask writes, and full operand
+       queues
+   * - ``unit/vrf flush``, ``unit/vrf reset``
+     - flushes cut at a slot age, and short resets in mid traffic
+   * - ``unit/vrf conflict``, ``unit/vrf age``, ``unit/vrf latency``,
+       ``unit/vrf stream``, ``unit/vrf stall``
+     - bank conflicts and age order against hand-worked cycles, a read the
+       cycle after a write, back-to-back requests, and held beats that must
+       not block younger requesters
+   * - ``unit/vrf pair``, ``unit/vrf kernel``, ``unit/vrf pairs_m4``,
+       ``unit/vrf pairs_m2``, ``unit/vrf pairs_m1``
+     - reads made ahead on a conflicting pair, and the FMA kernel's rate on
+       every pairing of the conflict table
+   * - ``unit/vrf copy_stale``, ``unit/vrf ahead``,
+       ``unit/vrf flush_ahead``, ``unit/vrf stall_ahead``
+     - a held entry made stale by a write, and reads made ahead under a
+       busy bank, a flush and a held beat
+   * - ``unit/vrf/vrf_macro random``, ``unit/vrf/vrf_macro latency``,
+       ``unit/vrf/vrf_macro stream``
+     - the same tests with the banks on the register-file macro model
+   * - ``unit/vrf/ram ram``, ``unit/vrf/ram_macro ram``
+     - the RAM wrapper at four sizes against its own model, on both bodies
+
+Sequencer
+---------
+
+``unit/seq`` plays the issue unit, the units and the register file around
+``mvu_seq`` and checks every forwarded request against a slot model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - What it checks
+   * - ``unit/seq random``, ``unit/seq random_kill``,
+       ``unit/seq random_stress``, ``unit/seq random_dense``
+     - random hazard streams, with faults and kills, with heavy
+       backpressure, and with every port ready on few registers
+   * - ``unit/seq reset_mid``
+     - a reset in mid stream and an access right after it
+   * - ``unit/seq r1_two_producers``, ``unit/seq r2_skip``,
+       ``unit/seq r4_mask_war``, ``unit/seq r4_index_war``,
+       ``unit/seq s3_mixed_lmul``, ``unit/seq s4_segment_order``,
+       ``unit/seq r6_kill_moved``
+     - design-review cases R1, R2, R4 (a and b), S3, S4 and R6
+   * - ``unit/seq fault_hold``, ``unit/seq fault_release``
+     - a faulted pre-pass holds every dispatch until its slot leaves, and a
+       faulted load still writing below its fault holds nothing after the
+       kill
+   * - ``unit/seq forward_latency``
+     - cycles from the last hazard clearing to the forward on a chain of
+       in-order readers
+
+Reference model self-tests
+--------------------------
+
+These benches hold no RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - What it checks
+   * - ``unit/ref vset``, ``unit/ref csr``, ``unit/ref legal``,
+       ``unit/ref int``, ``unit/ref mask_tail``, ``unit/ref load``,
+       ``unit/ref store``, ``unit/ref imul``, ``unit/ref fixed``,
+       ``unit/ref fp``
+     - the model's results against hand-worked values for ``vset*``, the
+       CSRs, legality, integer, multiply and fixed-point arithmetic,
+       undisturbed elements, unit-stride accesses with traps, and FP operand
+       handling
+   * - ``unit/ref spike``
+     - the model alone against the Spike replay of each program, one per
+       seed
+   * - ``unit/ref/ref_fp sample``, ``unit/ref/ref_fp spike``
+     - the model's FP arithmetic against the softfloatpy sample, and against
+       the Spike replays of the FP, FP divide, multiply and fixed-point
+       programs
+   * - ``unit/ref/ref_perm tree``, ``unit/ref/ref_perm spike``
+     - sums that are exact only in the reduction tree, empty and vl 0
+       reductions, and the permutation program on Spike
+
+Top level
+---------
+
+Every top-level test compares responses, registers and memory with the
+reference model, under the port checks and the commit checks (see
+`Invariants`_).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - What it checks
+   * - ``top/top smoke``, ``top/top vset``, ``top/top csr``,
+       ``top/top ialu``, ``top/top ldst``
+     - a few adds, loads and stores, ``vset*`` over every SEW, LMUL and AVL
+       edge, the vector CSRs through Zicsr, every integer ALU instruction at
+       every SEW and LMUL, and every unit-stride form
+   * - ``top/top ff``, ``top/top page_fault``, ``top/top misaligned``,
+       ``top/top masked_misaligned``
+     - fault-only-first trims, page faults at the first, a middle and the
+       last element of both page sizes, access faults and misaligned
+       elements, and masked loads from a misaligned base (C2, C13)
+   * - ``top/top vl0``, ``top/top units_vl0``
+     - vl 0 and ``vstart`` at or above vl under mask-undisturbed, for the
+       ALU and unit-stride accesses, and for the multiply and fixed-point
+       instructions (C5)
+   * - ``top/top vmvnr_self``, ``top/top vmvnr_after_fault``
+     - whole-register moves onto their own source, and behind masked
+       accesses that fault
+   * - ``top/top r1``, ``top/top r2``, ``top/top r3``, ``top/top r4``,
+       ``top/top r5``, ``top/top r6``, ``top/top r7``, ``top/top s3``,
+       ``top/top alias``, ``top/top scalar_order``
+     - the design-review cases R1 to R7, S3, S5 and S1
+   * - ``top/top vl0_order``, ``top/top vl0_order_fdiv``,
+       ``top/top vl0_order_ialu``, ``top/top vl0_order_vstart``,
+       ``top/top r1_fma``, ``top/top r2_fdiv``, ``top/top r4_fp``,
+       ``top/top r7_fsqrt``
+     - see `Ordering tests`_
+   * - ``top/top war_v0``
+     - a masked ``vsub.vv`` at LMUL 8 that reads v0 as its mask, in one
+       shape also as vs2, waits on a slow source while a younger load
+       writes v0 (V2)
+   * - ``top/top random``, ``top/top random_fault``,
+       ``top/top random_illegal``
+     - random ALU, memory, ``vset`` and CSR streams, with page faults and
+       interrupt kills, and with reserved encodings that must trap
+   * - ``top/top random_units``, ``top/top random_units_fault``
+     - the same with multiply, divide and fixed-point instructions
+   * - ``top/top backpressure``, ``top/top axi_error``,
+       ``top/top bus_error_irq``
+     - heavy backpressure on every channel, random bus errors and
+       interrupt clears, and the interrupt cases of C11 (see
+       `Memory, kill and reset tests`_)
+   * - ``top/top kill``, ``top/top kill_illegal``, ``top/top kill_cycle``,
+       ``top/top kill_load``
+     - kills with the queue empty and full, held responses and the trap
+       hold, also with illegal encodings, the kill timing around a
+       ``vset`` and its dependents, and a kill across a load's first
+       ARVALID (C8)
+   * - ``top/top reset``, ``top/top reset_response``
+     - reset in mid traffic with an issue in the first cycle after it, and
+       reset with a response held (C9)
+   * - ``top/top imul``, ``top/top div_chain``, ``top/top fixed``
+     - every multiply and divide form at every SEW and LMUL, a consumer and
+       kills on a running divide, and fixed point in every rounding mode
+   * - ``top/top fp_random``, ``top/top fp_vl0``,
+       ``top/top fp_div_hazard``, ``top/top fp_wfma_subnormal``,
+       ``top/top cover_configs``
+     - random FP work mixed with the rest, FP vl 0 on signaling NaNs, a
+       running divide meeting a consumer, a kill and an older trap, the
+       widening FP16 subnormals of C4, and one instruction of every unit at
+       every legal vtype
+   * - ``top/top copy_bw``, ``top/top fault_latency``,
+       ``top/top chain_latency``, ``top/top perm_chain_latency``,
+       ``top/top mem_rate``
+     - the measured targets of copy bandwidth (R10), trap latency (R11),
+       chaining (R12) and strided and indexed request rate
+   * - ``top/top fp_rate64``, ``top/top fp_rate32``,
+       ``top/top fp_rate64_free``, ``top/top fp_rate32_free``,
+       ``top/top fp_pairs64_m4``, ``top/top fp_pairs32_m4``,
+       ``top/top fp_pairs64_m2``, ``top/top fp_pairs32_m2``
+     - the FMA rate of the register-blocked kernel, with and without bank
+       conflicts, and on every register pairing (see
+       `FMA rate by register pairing`_)
+   * - ``top/top spike``
+     - the Spike programs (see `Spike comparison`_), one per seed
+   * - ``top/top perm_red_smoke``, ``top/top perm_move_smoke``,
+       ``top/top perm_mask_smoke``
+     - a few instructions of each permutation engine
+   * - ``top/top perm_red``, ``top/top perm_fred``,
+       ``top/top perm_fred_nan``, ``top/top perm_fred_empty``
+     - integer and FP reductions at every SEW and LMUL, the NaN and signed
+       zero cases of C3, and the empty reductions of R9
+   * - ``top/top perm_slide``, ``top/top perm_gather``,
+       ``top/top perm_compress_full``, ``top/top perm_mask``,
+       ``top/top perm_scalar``, ``top/top perm_vl0``
+     - slides, gathers and ``vcompress`` (also one that ends on the last
+       group of vd), the mask instructions, the scalar moves, and vl 0 and
+       ``vstart`` for the unit
+   * - ``top/top perm_chain``, ``top/top random_perm``
+     - slides, reductions, gathers and ``vcompress`` behind producers still
+       writing their sources, and random permutation work mixed with the
+       rest
+   * - ``top/top mem_strided``, ``top/top mem_indexed``,
+       ``top/top mem_segment``
+     - every stride kind at every EEW, every index EEW at every SEW, and
+       segment accesses at nf 2 to 8 and every EEW
+   * - ``top/top mem_fault``, ``top/top mem_resume``, ``top/top mem_ff``,
+       ``top/top mem_ordered``, ``top/top mem_vl0``
+     - faults at chosen elements and fields, then C1, C2, S6 and C5 (see
+       `Memory, kill and reset tests`_)
+   * - ``top/top mem_r3``, ``top/top mem_r4``, ``top/top mem_s4``,
+       ``top/top mem_alias``
+     - R3, R4, S4 and S5 with strided, indexed and segment accesses
+   * - ``top/top random_mem``
+     - random memory work of every kind, with faults, kills and two resets
+       (see `Test times`_)
+   * - ``top/top mem_kill``, ``top/top mem_kill_fault``,
+       ``top/top mem_kill_progress``, ``top/top mem_irq_progress``
+     - kills in long pre-passes (R6, S2), and the commit of long loads under
+       repeated kills
+   * - ``top/top mem_reset``, ``top/top mem_segment_beats``
+     - resets in the middle of long accesses, and the beats of unit-stride
+       segment accesses
+
 Invariants
 ==========
 
@@ -450,6 +878,93 @@ A row leaves it only when it does not build or its line is gone, and later
 draws only add rows. A unit joins ``ci_units`` in the landing where its own
 tests first pass.
 
+The table holds 55 mutants, each run against one line of the test list.
+Its numbers run to M65 with gaps, because M12, M17, M21, M23, M24, M26 to
+M29, M36 and M41 left it when their lines were gone. M42 survives its test
+and is waived, and M02 and M09 are proved equivalent (below). M65 is the
+only mutant that runs against a top-level test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Test
+     - Mutants
+     - Files
+   * - ``unit/issue decode 1``
+     - M01, M02, M03, M04
+     - ``mvu_issue_decode.sv``, ``mvu_issue_optable.sv``,
+       ``mvu_issue_resolve.sv``
+   * - ``unit/issue trap_hold 2``
+     - M05
+     - ``mvu_issue_retire.sv``
+   * - ``unit/issue kill 2``
+     - M06
+     - ``mvu_issue.sv``
+   * - ``unit/seq random 1``
+     - M07, M08, M09
+     - ``mvu_seq_sb.sv``
+   * - ``unit/seq random_kill 1``
+     - M10, M11
+     - ``mvu_seq.sv``
+   * - ``unit/vrf random 1``
+     - M13, M14, M15, M16
+     - ``mvu_vrf_write_arb.sv``, ``mvu_vrf_collect.sv``, ``mvu_vrf.sv``
+   * - ``unit/vrf copy_stale 1``
+     - M60
+     - ``mvu_vrf_collect.sv``
+   * - ``unit/ialu random 1``
+     - M18, M19
+     - ``mvu_ialu.sv``
+   * - ``unit/ialu widen_scalar 1``
+     - M20
+     - ``mvu_ialu.sv``
+   * - ``unit/imul random 1``
+     - M35, M37, M38
+     - ``mvu_imul.sv``, ``mvu_imul_tree.sv``
+   * - ``unit/fma vectors 1``
+     - M39, M40, M42
+     - ``mvu_fma_core.sv``, ``mvu_fma_front.sv``
+   * - ``unit/fdiv vectors 1``
+     - M31, M32, M34
+     - ``mvu_fdiv_elem.sv``, ``mvu_fdiv.sv``
+   * - ``unit/fdiv write_last 1``
+     - M33
+     - ``mvu_fdiv.sv``
+   * - ``unit/perm reduce 1``
+     - M43, M44, M45, M46
+     - ``mvu_perm_red_beat.sv``, ``mvu_perm_red_acc.sv``,
+       ``mvu_perm_red.sv``
+   * - ``unit/perm move 1``
+     - M47, M48, M49, M50
+     - ``mvu_perm_move_gather.sv``, ``mvu_perm_move.sv``,
+       ``mvu_perm_move_step.sv``
+   * - ``unit/perm mask 1``
+     - M51, M52, M53, M54
+     - ``mvu_perm_mask.sv``, ``mvu_perm_mask_step.sv``
+   * - ``unit/lsu random 1``
+     - M22
+     - ``mvu_lsu_addr.sv``
+   * - ``unit/lsu reset_page0 1``
+     - M25
+     - ``mvu_lsu_addr_walk.sv``
+   * - ``unit/lsu modes_basic 1``
+     - M55, M56
+     - ``mvu_lsu_addr_elem.sv``
+   * - ``unit/lsu flush_busy 1``
+     - M30, M57, M58, M59
+     - ``mvu_lsu_store.sv``, ``mvu_lsu_store_beat.sv``,
+       ``mvu_lsu_load_read.sv``
+   * - ``unit/lsu segment 1``
+     - M61
+     - ``mvu_lsu_load_merge.sv``
+   * - ``unit/lsu segment_layout 1``
+     - M62, M63, M64
+     - ``mvu_lsu_load_merge.sv``, ``mvu_lsu_addr_send.sv``
+   * - ``top/top random_fault 3``
+     - M65
+     - ``mvu_lsu_addr.sv``
+
 Equivalence proofs
 ------------------
 
@@ -706,7 +1221,8 @@ Make targets
      - When
    * - ``lint``
      - Verilator ``-Wall`` and slang on the shipped build, every waiver with
-       a reason
+       a reason, and ``dv/doc_check.py`` on the tests named in the documents
+       (see `Tests`_)
      - CI
    * - ``test``
      - every line of ``dv/tests.list`` (unit and top-level tests on fixed
@@ -1136,8 +1652,8 @@ Cover points
      - ``top/vl0``, ``top/mem_vl0``, ``top/units_vl0``, ``top/fp_vl0``,
        ``top/perm_vl0``
    * - C6
-     - Each failing case of the design review (R1 to R14, S1 to S6, V1)
-       occurs.
+     - Each failing case of the design review (R1 to R14, S1 to S6, V1 and
+       V2) occurs.
      - the test named in the design review table
    * - C7
      - Two requests for the same bank in one cycle, for each bank, and
