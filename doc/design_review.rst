@@ -11,14 +11,16 @@ written. A second review of the plan and the requirements found S1 to S6.
 Their fixes went into the specification and the RTL as the units were
 written, and the table gives the test that shows each one. Rows V1 and V2
 were added during verification. The fix of V1 gives the rules of the
-specification that answer it, and V2 is still open.
+specification that answer it, and V2 was fixed in the RTL after a seed sweep
+of the random top-level tests found it.
 
-A test is named ``<bench>/<test>``. For example ``issue/r5_vxsat`` is the
-test ``r5_vxsat`` of the testbench in ``dv/unit/issue``, run by the line
-``unit/issue r5_vxsat 1`` of ``dv/tests.list``, and ``top/...`` names a test
-of the top-level testbench (``dv/top``). Every name below is a line of
-``dv/tests.list`` or a make target. A test that fails on the current design
-is marked as a known failure and is listed in ``dv/known_failures.txt``.
+The last column names the lines of ``dv/tests.list`` that show each fix, as
+``<bench> <test> <seed>``. For example ``unit/issue r5_vxsat 1`` runs the test
+``r5_vxsat`` of the testbench in ``dv/unit/issue``, and ``top/top`` is the
+top-level testbench. A check that is not a line of the list is named by its
+make target, and the targets outside CI are marked so. No line named here is
+a known failure of ``dv/known_failures.txt``, and ``make lint`` fails when a
+named line is not in the list.
 
 .. list-table::
    :header-rows: 1
@@ -37,8 +39,9 @@ is marked as a known failure and is listed in ``dv/known_failures.txt``.
      - high
      - Hazards are checked against every older writer of the group, by
        group mask (see S3).
-     - ``seq/r1_two_producers``, ``top/r1``, ``top/r1_fma`` (the case as
-       given, at SEW 64, 32 and 16), the ``seq`` proof of ``make formal``
+     - ``unit/seq r1_two_producers 1``, ``top/top r1 1``,
+       ``top/top r1_fma 1`` and ``2`` (the case as given, at SEW 64, 32 and
+       16), the ``seq`` proof of ``make formal``
    * - R2
      - A slow ``vfdiv.vv v8`` at e64 m8, then ``vadd.vi v8`` with vl 4, then
        ``vse64.v v8`` with vl 64. Marking untouched groups done at completion
@@ -46,9 +49,10 @@ is marked as a known failure and is listed in ``dv/known_failures.txt``.
      - high
      - A skipped group counts as written only once every older writer has
        written it.
-     - ``seq/r2_skip``, ``top/r2`` (behind a slow load), ``top/r2_fdiv``
-       (behind the divide, with the vl 4 write in the ALU, the FMA and the
-       FP divide unit), the ``seq`` proof
+     - ``unit/seq r2_skip 1``, ``top/top r2 1`` (behind a slow load),
+       ``top/top r2_fdiv 1`` and ``2`` (behind the divide,
+       with the vl 4 write in the ALU, the FMA and the FP divide unit), the
+       ``seq`` proof
    * - R3
      - An indexed load fills the read ids, ``vle64.v v8, (a0)`` waits behind
        it, then ``vse64.v v24, (a0)`` writes first because it checked only
@@ -56,8 +60,8 @@ is marked as a known failure and is listed in ``dv/known_failures.txt``.
      - high
      - A store waits for every older overlapping load that has not received
        all its data, issued or not.
-     - ``lsu/order``, ``top/r3``, ``top/mem_r3`` (strided and indexed
-       loads)
+     - ``unit/lsu order 1``, ``unit/lsu/ring4 order 1``, ``top/top r3 1``,
+       ``top/top mem_r3 1`` (strided and indexed loads)
    * - R4
      - (a) Masked ``vfadd.vv v8, v8, v16, v0.t`` at e64 m8 behind a load,
        then ``vmflt.vf v0``. The compare rewrote v0 after the first step had
@@ -66,9 +70,10 @@ is marked as a known failure and is listed in ``dv/known_failures.txt``.
      - high
      - A read releases WAR only at its last use. The index and mask of a
        memory instruction are last used by its data phase.
-     - ``seq/r4_mask_war``, ``seq/r4_index_war``, ``top/r4``,
-       ``top/r4_fp`` (case a with the FP units), ``top/mem_r4`` (indexed
-       accesses), the ``seq`` proof
+     - ``unit/seq r4_mask_war 1``, ``unit/seq r4_index_war 1``,
+       ``top/top r4 1``, ``top/top r4_fp 1`` and ``2`` (case a
+       with the FP units), ``top/top mem_r4 1`` (indexed accesses), the
+       ``seq`` proof
    * - R5
      - A saturating ``vsadd.vv``, then ``csrwi vxsat, 0``, then
        ``csrr t0, vxsat``. Spike reads 0, the plan gave 1.
@@ -76,7 +81,7 @@ is marked as a known failure and is listed in ``dv/known_failures.txt``.
      - A CSR instruction on ``vxsat`` or ``vcsr`` waits until every older
        instruction has completed. The architectural copy updates in retire
        order.
-     - ``issue/r5_vxsat``, ``top/r5``
+     - ``unit/issue r5_vxsat 1``, ``top/top r5 1``
    * - R6
      - ``vluxei64.v v8, (a0), v8`` at e64 m8 over 64 pages with a smaller
        translation buffer. Elements 0 to 15 are written, a kill flushes it,
@@ -84,28 +89,33 @@ is marked as a known failure and is listed in ``dv/known_failures.txt``.
      - high
      - The instruction at the commit pointer counts as committed once it
        has moved any element, so a kill never flushes it.
-     - ``seq/r6_kill_moved``, ``lsu/flush``, ``top/r6`` (unit-stride
-       access), ``top/mem_kill`` (``vluxei64.v v8, (a0), v8`` over 16 pages,
-       killed 0 to 132 cycles after its issue in steps of 12). ``top/mem_kill_progress``
-       checks that a load counts as moved from its first read burst and that
-       repeated kills cannot flush it forever, and ``top/mem_irq_progress``
-       runs an ordered indexed load of 512 elements under interrupt kills. The protocol models of ``make model``
-       check the commit rule.
+     - ``unit/seq r6_kill_moved 1``, ``unit/lsu flush 1``,
+       ``unit/lsu flush 9``, ``top/top r6 1`` (unit-stride access),
+       ``top/top mem_kill 1`` (``vluxei64.v v8, (a0), v8`` over 16 pages,
+       killed 0 to 132 cycles after its issue in steps of 12).
+       ``top/top mem_kill_progress 1`` checks that a load counts as moved
+       from its first read burst and that repeated kills cannot flush it
+       forever, and ``top/top mem_irq_progress 1`` runs an ordered indexed
+       load of 512 elements under interrupt kills. The protocol models of
+       ``make model`` (outside CI) check the commit rule.
    * - R7
      - A long ``vfsqrt.v``, then a load faulting at element 4, then a kill
        before the trap response. The block hung or needed a second kill.
      - medium
      - A trap response may come between kill and kill done, and the core
        needs no second kill for it.
-     - ``issue/r7_kill_trap``, ``top/r7``, ``top/r7_fsqrt`` (behind a long
-       ``vfsqrt.v``), the ``retire`` proof, the protocol models
+     - ``unit/issue r7_kill_trap 1`` and ``2``, ``top/top r7 1``,
+       ``top/top r7_fsqrt 1`` and ``2`` (behind a long
+       ``vfsqrt.v``), the ``retire`` proof of ``make formal``, the protocol
+       models of ``make model`` (outside CI)
    * - R8
      - ``csrwi vstart, 3``, vl 8, ``vle64ff.v`` with element 3 unmapped. The
        plan trapped, Spike sets vl 3 and takes no trap.
      - medium
      - Only a fault on element 0 traps. Any later fault trims vl.
-     - ``lsu/ff`` (includes the ``vstart`` 3 case), ``top/ff``,
-       ``top/mem_ff`` (segment loads)
+     - ``unit/lsu ff 1`` (includes the ``vstart`` 3 case),
+       ``unit/lsu/ring4 ff 1``, ``unit/issue ff_trim 1``, ``top/top ff 1``,
+       ``top/top mem_ff 1`` (segment loads)
    * - R9
      - (a) ``vfredusum.vs`` with vl 0 wrote vd, Spike leaves it. (b) vl 4,
        all elements masked off, vs1[0] a signaling NaN. Spike writes the
@@ -114,7 +124,8 @@ is marked as a known failure and is listed in ``dv/known_failures.txt``.
      - vl 0 writes nothing. With no active element the unordered sums
        canonicalize vs1[0] and raise NV for a signaling NaN, the ordered
        sums, min and max pass it through.
-     - ``top/perm_fred_empty``, ``ref/ref_perm/tree``
+     - ``top/top perm_fred_empty 1``, ``unit/ref/ref_perm tree 1`` (the
+       model's sums with no active element and at vl 0)
    * - R10
      - One load data phase at a time keeps 16 beats in flight against a
        40-cycle memory, so a ``vle64``/``vse64`` copy at LMUL 8 reaches
@@ -123,7 +134,7 @@ is marked as a known failure and is listed in ``dv/known_failures.txt``.
      - Up to four load and four store data phases at once, and the
        pre-pass runs several instructions ahead with pipelined TLB
        requests.
-     - ``lsu/bandwidth`` (unit level), ``top/copy_bw``
+     - ``unit/lsu bandwidth 1`` (unit level), ``top/top copy_bw 1``
    * - R11
      - In-order responses hold a trap behind older work (seven LMUL 8
        ``vfmacc`` give about 110 cycles, a divide about 500), so 64 cycles
@@ -132,25 +143,26 @@ is marked as a known failure and is listed in ``dv/known_failures.txt``.
      - The 64-cycle target is measured from the later of the TLB response
        and the previous instruction's retirement. Both figures are
        reported.
-     - ``top/fault_latency``
+     - ``top/top fault_latency 1``
    * - R12
      - A reduction at LMUL 8 that waits for whole source groups first reads
        16 cycles after its producer's first write, against 3.
      - medium
      - Reductions and slide-ups chain as in-order readers, slide-down with
        a fixed lead, gathers and ``vcompress`` check each read.
-     - ``top/chain_latency`` for in-order readers, ``top/perm_chain_latency``
-       for reductions and slide-ups, ``top/perm_chain`` for gathers and
-       ``vcompress``
+     - ``top/top chain_latency 1`` for in-order readers,
+       ``top/top perm_chain_latency 1`` for reductions and slide-ups,
+       ``top/top perm_chain 1`` for gathers and ``vcompress``
    * - R13
      - 1M operand sets for about 500 op, format and mode combinations is
        about 500M sets, some 20 GB as files, far beyond CI.
      - medium
      - softfloatpy streams vectors through a pipe, sharded over the cores,
        in its own target. CI runs a fixed-seed sample of every combination.
-     - ``make fpvec`` (FMA, FP divide and reduction adder operations), with
-       the fixed-seed samples ``unit/fma vectors``, ``unit/fdiv vectors`` and
-       ``unit/perm_fadd vectors`` in CI
+     - ``make fpvec`` (outside CI) for the FMA, FP divide and reduction
+       adder operations, with the fixed-seed samples ``unit/fma vectors 1``
+       to ``4``, ``unit/fdiv vectors 1`` and ``unit/perm_fadd vectors 1`` in
+       CI
    * - R14
      - The block is about 250,000 cells, and ``mvu_vrf``, ``mvu_fma``,
        ``mvu_imul`` and ``mvu_lsu_data`` are 40,000 to 60,000 each, too big
@@ -158,23 +170,23 @@ is marked as a known failure and is listed in ``dv/known_failures.txt``.
      - low
      - Per-lane slices and depth parameters, so ``make pnr`` runs each unit
        at reduced size from one config and SDC.
-     - ``make pnr``, completed on ``mvu_ialu_lane``, ``mvu_imul_lane`` and
-       ``mvu_fdiv_lane`` so far (see the known issues)
+     - ``make pnr`` (outside CI), completed on ``mvu_ialu_lane``,
+       ``mvu_imul_lane`` and ``mvu_fdiv_lane`` of its twelve units so far
    * - S1
      - A ``vse`` retires before its writes are done, and a younger scalar
        load to the same address reads the old data.
      - high
      - The core holds every scalar load, store, AMO and fence while
        ``idle_o`` is low.
-     - ``top/scalar_order`` (core model)
+     - ``top/top scalar_order 1`` (core model)
    * - S2
      - A pre-pass finds a fault after a kill. Its trap hold stayed armed
        after kill done, and decode stopped for good.
      - high
      - The trap hold is released at kill done.
-     - ``issue/s2_fault_after_kill``, ``top/mem_kill_fault`` (faults found
-       after kills in long strided, indexed and segment pre-passes), the
-       protocol models
+     - ``unit/issue s2_fault_after_kill 1``, ``top/top mem_kill_fault 1``
+       (faults found after kills in long strided, indexed and segment
+       pre-passes), the protocol models of ``make model`` (outside CI)
    * - S3
      - ``vadd.vv v8, v16, v24`` at LMUL 8, then ``vadd.vv v9, v1, v2`` at
        LMUL 1, then ``vadd.vv v0, v8, v16`` at LMUL 8. The reader recorded
@@ -182,7 +194,7 @@ is marked as a known failure and is listed in ``dv/known_failures.txt``.
        once that had written it, before the younger LMUL 1 write of v9.
      - high
      - The scoreboard checks every older writer by group mask.
-     - ``seq/s3_mixed_lmul``, ``top/s3``, the ``seq`` proof
+     - ``unit/seq s3_mixed_lmul 1``, ``top/top s3 1``, the ``seq`` proof
    * - S4
      - ``vlseg8e64.v v8, (a0)`` writes the first group of every field
        register before the second group of any. A counter that assumes
@@ -190,22 +202,24 @@ is marked as a known failure and is listed in ``dv/known_failures.txt``.
        late.
      - high
      - Group masks instead of counters.
-     - ``seq/s4_segment_order``, ``top/mem_s4``, the ``seq`` proof
+     - ``unit/seq s4_segment_order 1``, ``top/top mem_s4 1``, the ``seq``
+       proof
    * - S5
      - Two virtual pages map one physical page. A load and an older store
        through different aliases do not overlap virtually, so the load
        passes the store.
      - high
      - Overlap is checked on physical byte ranges.
-     - ``lsu/alias``, ``top/alias``, ``top/mem_alias`` (strided, segment
-       and indexed accesses), ``top/mem_r3``
+     - ``unit/lsu alias 1``, ``unit/lsu/ring4 alias 1``,
+       ``top/top alias 1``, ``top/top mem_alias 1`` (strided, segment and
+       indexed accesses), ``top/top mem_r3 1``
    * - S6
      - ``vloxei`` sends its element reads on several ids, so memory serves
        them out of element order, and another agent can see the order.
      - medium
      - ``vloxei`` issues each element's read only after the previous
        element's data has returned.
-     - ``top/mem_ordered``
+     - ``top/top mem_ordered 1``
    * - V1
      - ``vfdiv.vv v8, v16, v24`` at e64 m8, then ``vfadd.vv v8, v16, v24``
        with vl 0, then ``vse64.v v8`` and ``vadd.vv v16, v8, v24`` at
@@ -221,10 +235,13 @@ is marked as a known failure and is listed in ``dv/known_failures.txt``.
        written, so a reader still waits for the older writer. With
        ``vstart`` not zero an arithmetic instruction is illegal, and its
        trap waits behind the divide.
-     - ``top/vl0_order`` (FMA behind the divide), ``top/vl0_order_fdiv``
-       (same unit), ``top/vl0_order_ialu`` (ALU), ``top/vl0_order_vstart``
-       (memory accesses with ``vstart`` at or above vl, and the illegal
-       arithmetic case)
+     - ``top/top vl0_order 1`` and ``2`` (FMA behind the divide),
+       ``top/top vl0_order_fdiv 1`` and ``2`` (same unit),
+       ``top/top vl0_order_ialu 1`` and ``2`` (ALU),
+       ``top/top vl0_order_vstart 1`` and ``2`` (memory accesses with
+       ``vstart`` at or above vl, and the illegal arithmetic case), and the
+       ``vl0_order`` lines of ``unit/ialu``, ``unit/imul``, ``unit/fma``
+       and ``unit/fdiv``
    * - V2
      - ``vsub.vv v24, v0, v8, v0.t`` at e16 m8 with vl 235, its ``v8``
        arriving late from a slow load, then ``vle16.v v0``. The
