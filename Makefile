@@ -60,6 +60,7 @@ $(BUILD)/spike.done: $(INPUT_SOURCES)
 lint:
 	verilator --lint-only -Wall rtl/lint.vlt -f $(TOP_F) --top-module mvu_top
 	slang --quiet -f $(TOP_F) --top mvu_top
+	python3 dv/doc_check.py
 
 elab:
 	mkdir -p $(BUILD)/elab
