@@ -250,8 +250,11 @@ named line is not in the list.
        so the younger load wrote v0 and the later steps took its bits as
        their mask.
      - high
-     - Not fixed in this build. A unit must keep ``last`` off a source read
-       of a v0 group while the mask of the same request still reads that
-       group, so that the mask's own last read releases it.
-     - ``top/war_v0`` (a known failure), found by a seed sweep of the random
-       top-level tests
+     - A unit sends no ``last`` on a source read of a v0 group that the
+       mask of the same or a later step still reads. The group is released
+       by the mask's own last read (``mask_last``), or at completion when vl
+       ends before the mask reaches it (architecture document, section
+       "Scoreboard").
+     - ``top/top war_v0 1``. The sweep runs that found the fault are not
+       lines of the list (verification plan, section "Seed sweep of the
+       random tests").

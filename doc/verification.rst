@@ -2074,29 +2074,28 @@ and the tests that fail on the current design are listed in
 layout runs, the whole-design synthesis and the CI time are given under
 `Layout runs`_, `Whole-design synthesis`_ and `How make check runs`_.
 
-Write of v0 under a masked reader of v0
----------------------------------------
+Seed sweep of the random tests
+------------------------------
 
 A sweep of the seven random top-level tests over new seeds (101 to 140 at
 their default length for five of them, 101 to 124 of ``random_perm`` and 101
 of ``random_mem``, and seed 201 of each at 200,000 cycles) failed five runs
 of 244 at default length and one of seven long runs. Four of the failures
 (``random``, ``random_fault`` and ``random_illegal`` at seed 104 and
-``random_units_fault`` at seed 116) are one fault, and they pass on a trial
-copy of the RTL with the remedy below. It is reduced to ``top/top war_v0 1``: ``vsub.vv v24, v0, v8,
-v0.t`` at e16 and LMUL 8, with a slow operand, followed by ``vle16.v v0``.
-Groups 0 to 6 of v24 are right, and from group 7 on the mask bits come from
-the younger load. The units mark the source read of v0 group 0 as the
-instruction's last read of that group, so the register file releases it for
-WAR at step 0, while the mask still needs it in every later step. The
-younger load then writes v0 and its shadow copy. The same fault reaches the
-multiplier through ``vrem.vv v16, v16, v0, v0.t`` followed by
-``vl8re32.v v0`` (``random_units_fault 116``). The remedy is for a unit to
-keep ``last`` off a source read of a v0 group while the mask of the same
-request still reads that group, and let the mask's own last read release
-it. ``random_units_fault 123`` (11 memory bytes) and ``random 201`` at
-200,000 cycles (single bits of v1 and 15 memory bytes, traced back to v25)
-were not reduced and may be further faults.
+``random_units_fault`` at seed 116) were one fault, row V2 of the design
+review, reduced to ``top/top war_v0 1``. In ``vsub.vv v24, v0, v8, v0.t`` at
+e16 and LMUL 8 with a slow operand, followed by ``vle16.v v0``, groups 0 to 6
+of v24 were right, and from group 7 on the mask bits came from the younger
+load. The units marked the source read of v0 group 0 as the instruction's
+last read of that group, so the register file released it for WAR at step
+0, while the mask still needed it in every later step. The same fault
+reached the multiplier through ``vrem.vv v16, v16, v0, v0.t`` followed by
+``vl8re32.v v0`` (``random_units_fault 116``). With the fix of this build,
+``top/top war_v0 1`` and the four sweep runs at their seeds pass.
+
+``random_units_fault 123`` (11 memory bytes) and ``random 201`` at 200,000
+cycles (single bits of v1 and 15 memory bytes, traced back to v25) were not
+reduced and may be further faults. Neither was run again on this build.
 
 Unit-stride segment accesses
 ----------------------------
