@@ -175,8 +175,8 @@ their own.
      - heavy backpressure, registers packed into 16 so hazards are dense,
        and a stream with every port always ready
    * - ``unit/ialu rate``, ``unit/imul rate``
-     - a full-rate stream of groups, against one group written per cycle
-       with 5 % and a fixed start-up allowed
+     - a full-rate stream, against one group written per cycle with 5 %
+       and 20 cycles to spare
    * - ``unit/ialu widen_scalar``
      - the widening scalar forms at every SEW and scalar sign
    * - ``unit/ialu fixed``, ``unit/ialu fixed_stall``,
@@ -191,8 +191,8 @@ their own.
    * - ``unit/ialu vl0_rate``
      - the rate test with half of the adds empty
    * - ``unit/imul divide``, ``unit/imul edge``
-     - divide and remainder alone, and all forms on zero, all-ones and the
-       extreme signed values
+     - divide and remainder alone, and every form, on data that is mostly
+       zero, all ones and the extreme signed values
 
 FP units
 --------
@@ -220,7 +220,8 @@ The FMA, FP divide and reduction adder benches read softfloatpy sets (see
    * - ``unit/fma widen_subnormal``
      - the widening FP16 sets with a subnormal input (C4)
    * - ``unit/fma rate``
-     - the ``vfmacc.vf`` stream at full rate
+     - a stream of LMUL 8 multiply-adds, against one operand request per
+       cycle with 2 % to spare
    * - ``unit/fdiv vectors``
      - the CI sample of every FP divide unit combination, and with no
        ``+vectors`` a few sets per combination made by the bench
@@ -356,8 +357,9 @@ The tests of ``unit/vrf`` are described one by one in the bench's own notes
 Sequencer
 ---------
 
-``unit/seq`` plays the issue unit, the units and the register file around
-``mvu_seq`` and checks every forwarded request against a slot model.
+``unit/seq`` models the issue unit, the units, the memory units and the
+register file around ``mvu_seq``, and checks its outputs against a model
+of the slots and of the data order of every group.
 
 .. list-table::
    :header-rows: 1
@@ -417,9 +419,10 @@ These benches hold no RTL.
 Top level
 ---------
 
-Every top-level test compares responses, registers and memory with the
-reference model, under the port checks and the commit checks (see
-`Invariants`_).
+In every top-level test the core model compares each response with the
+reference model, the port and commit checks run (see `Invariants`_), and
+registers and memory are compared with the model at the test's check
+points.
 
 .. list-table::
    :header-rows: 1
