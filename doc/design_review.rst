@@ -50,9 +50,8 @@ named line is not in the list.
      - A skipped group counts as written only once every older writer has
        written it.
      - ``unit/seq r2_skip 1``, ``top/top r2 1`` (behind a slow load),
-       ``top/top r2_fdiv 1`` and ``2`` (behind the divide,
-       with the vl 4 write in the ALU, the FMA and the FP divide unit), the
-       ``seq`` proof
+       ``top/top r2_fdiv 1`` and ``2`` (behind the divide, with the vl 4
+       write in the ALU, the FMA and the FP divide unit), the ``seq`` proof
    * - R3
      - An indexed load fills the read ids, ``vle64.v v8, (a0)`` waits behind
        it, then ``vse64.v v24, (a0)`` writes first because it checked only
@@ -71,9 +70,8 @@ named line is not in the list.
      - A read releases WAR only at its last use. The index and mask of a
        memory instruction are last used by its data phase.
      - ``unit/seq r4_mask_war 1``, ``unit/seq r4_index_war 1``,
-       ``top/top r4 1``, ``top/top r4_fp 1`` and ``2`` (case a
-       with the FP units), ``top/top mem_r4 1`` (indexed accesses), the
-       ``seq`` proof
+       ``top/top r4 1``, ``top/top r4_fp 1`` and ``2`` (case a with the FP
+       units), ``top/top mem_r4 1`` (indexed accesses), the ``seq`` proof
    * - R5
      - A saturating ``vsadd.vv``, then ``csrwi vxsat, 0``, then
        ``csrr t0, vxsat``. Spike reads 0, the plan gave 1.
@@ -105,9 +103,9 @@ named line is not in the list.
      - A trap response may come between kill and kill done, and the core
        needs no second kill for it.
      - ``unit/issue r7_kill_trap 1`` and ``2``, ``top/top r7 1``,
-       ``top/top r7_fsqrt 1`` and ``2`` (behind a long
-       ``vfsqrt.v``), the ``retire`` proof of ``make formal``, the protocol
-       models of ``make model`` (outside CI)
+       ``top/top r7_fsqrt 1`` and ``2`` (behind a long ``vfsqrt.v``), the
+       ``retire`` proof of ``make formal``, the protocol models of
+       ``make model`` (outside CI)
    * - R8
      - ``csrwi vstart, 3``, vl 8, ``vle64ff.v`` with element 3 unmapped. The
        plan trapped, Spike sets vl 3 and takes no trap.

@@ -121,7 +121,9 @@ with its own model or the reference model, and the checkers of the formal
 proofs are bound into the ``issue``, ``seq``, ``vrf`` and ``lsu`` benches.
 ``make lint`` runs ``dv/doc_check.py``, which fails when a test of the list
 is missing from these tables, or when this plan or the design review names a
-test or line that the list does not hold.
+test or line that the list does not hold. A new seed of a listed test needs
+no change here, and a new test joins the row of its group or gets a row of
+its own.
 
 Issue unit
 ----------
