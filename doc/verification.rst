@@ -2100,7 +2100,8 @@ reached the multiplier through ``vrem.vv v16, v16, v0, v0.t`` followed by
 
 ``random_units_fault 123`` (11 memory bytes) and ``random 201`` at 200,000
 cycles (single bits of v1 and 15 memory bytes, traced back to v25) were not
-reduced and may be further faults. Neither was run again on this build.
+reduced. Both pass on this build, ``random 201`` in 211,308 cycles, so we
+do not know whether they were the same fault.
 
 Unit-stride segment accesses
 ----------------------------
