@@ -364,6 +364,49 @@
     finish();
   endtask
 
+  // WAR on a source read at two widths: a .w instruction at e16 m2 (or e32
+  // m2) reads v4 to v7 as its wide vs2 and v4 and v5 as its narrow vs1. The
+  // upper half of vs2 comes from a slow load, and a younger instruction of
+  // another unit writes v4 and v5. The narrow vs1 reads each group two steps
+  // after the wide vs2 has read it for the last time.
+  task automatic test_war_wide();
+    /*verilator no_inline_task*/
+    prologue();
+    fp_areas_reset();
+    env.mem_lat_min = 20;
+    env.mem_lat_max = 200;
+    for (int round = 0; round < 32; round++) begin
+      int shape = round / 8;
+      int sew = shape == 3 ? 32 : 16;
+      bit [63:0] slow_base = VA_DATA + 64'(env.rng.range(0, 63) * 64);
+
+      set_config(vlmax(sew, 1), sew, 1);
+      env.add(vload(sew, 6, slow_base));
+      case (shape)
+        0: begin
+          env.add(fp_vv("vfwadd.w", FP6_VFWADDW, 16, 4, 4));
+          env.add(op_vi("vadd", F6_VADD, 4, 4, 5'd1));
+        end
+        1: begin
+          env.add(op_vv("vwadd.w", F6_VWADD_W, 16, 4, 4, 1'b1, F3_MVV));
+          env.add(op_vx("vmul", F6_VMUL, 4, 4, 64'd3, 1'b1, F3_MVX));
+        end
+        2: begin
+          env.add(op_vv("vnsrl", F6_VNSRL, 16, 4, 4));
+          env.add(op_vx("vmul", F6_VMUL, 4, 4, 64'd3, 1'b1, F3_MVX));
+        end
+        default: begin
+          env.add(fp_vv("vfwsub.w", FP6_VFWSUBW, 16, 4, 4));
+          env.add(op_vi("vadd", F6_VADD, 4, 4, 5'd1));
+        end
+      endcase
+
+      for (int r = 0; r < 32; r += 8) env.add(vs_whole(8, r, VA_DUMP + 64'(r * 64)));
+      env.add(ctl_item(IT_CHECK));
+    end
+    finish();
+  endtask
+
   task automatic run_order_test(string name, output bit found);
     /*verilator no_inline_task*/
     found = 1'b1;
@@ -376,6 +419,7 @@
       "r2_fdiv": test_r2_fdiv();
       "r4_fp": test_r4_fp();
       "r7_fsqrt": test_r7_fsqrt();
+      "war_wide": test_war_wide();
       default: found = 1'b0;
     endcase
   endtask
