@@ -31,6 +31,7 @@ module tb_core
   } inflight_t;
 
   inflight_t  inflight[$];
+  bit [VLEN-1:0] model_regs[32];
   logic       issue_valid_q;
   issue_req_t issue_q;
   int         issue_index_q;
@@ -51,6 +52,7 @@ module tb_core
   bit         cleared_vstart;
   bit         offering;
   bit         trace = $test$plusargs("trace");
+  bit         trace_model = $test$plusargs("trace_model");
   bit         ignore_unused_fields = $test$plusargs("ignore_unused_fields");
   tb_rand     rng;
 
@@ -103,8 +105,14 @@ module tb_core
       return;
     end
 
+    if (trace_model) model_regs = env.model.vreg;
     expected = env.model.step(head.req);
     env.after_step(head.index, expected);
+    if (trace_model)
+      foreach (model_regs[q])
+        if (model_regs[q] != env.model.vreg[q])
+          env.note($sformatf("model v%0d %h after %s", q, env.model.vreg[q],
+                             item_text(head.index)));
     bad = r.trap != expected.trap || r.vl != expected.vl;
     if (expected.trap)
       bad |= r.cause != expected.cause || r.tval != expected.tval ||
