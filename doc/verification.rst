@@ -336,18 +336,20 @@ Write-after-read tests
 A register group is released for a younger writer at its reader's last read
 of it, so a release that comes one read too early lets the writer change a
 group that the reader still needs. These tests put a long reader at LMUL 8
-(or its widest legal LMUL) behind a slow producer, so that it stalls
-between its steps, and a younger writer of one of its source groups right
-behind it in another unit. The producer is a ``vfdiv.vf`` by 1.0, or a
-``vdivu.vx`` by 1 when the reader is in the FP divide unit, of one of the
-reader's sources or of its destination, and it writes one group about every
-32 cycles. The writer flips every bit of the target (``vxor.vi`` in the ALU,
-or ``vmul.vx`` by -1 when the reader is in the ALU), or adds 8 to every
-element of an index table. Each case is one round that ends with a compare
-of every register and of memory with the model. A round fails when the
-reader traps, because it would then test nothing, and when the writer was
-accepted only after the reader had responded. ``+war_case=<n>`` runs case n
-of a test alone.
+(or the widest LMUL its form allows) behind a slow producer, so that it
+stalls between its steps, and a younger writer of one of its source groups
+right behind it in another unit. The producer divides one of the reader's
+sources or its destination by one, with ``vfdiv.vf`` or, when the reader is
+in the FP divide unit, with ``vdivu.vx``, and writes one group every 32 to
+35 cycles. A divide or square root as the reader needs no producer. The
+writer inverts the target with ``vxor.vi`` by -1 in the ALU, or negates it
+with ``vmul.vx`` by -1 when the reader is in the ALU. An index table is
+first kept small and aligned by a ``vand.vx`` and is then moved by 8 with
+``vadd.vi``. Each case is one round that ends with a compare of every
+register and of memory with the model. A round also fails when the reader
+traps, because it would then test nothing, and when the writer was accepted
+only after the reader had responded. ``+war_case=<n>`` runs case n of a test
+alone.
 
 .. list-table::
    :header-rows: 1
@@ -371,15 +373,14 @@ of a test alone.
      - store data of unit-stride, strided, whole-register, mask and segment
        stores, the mask of masked loads and stores, and the index of indexed
        loads and stores, also an index read by eight steps and an index
-       inside the store data
+       inside the store data, stored before or after the last index read
    * - ``top/war_overlap``
      - a group that two operands of one instruction read at different
        steps: ``vwadd.wv``, ``vnsrl.wv``, ``vnclipu.wv`` and ``vfwadd.wv``
        with vs1 inside vs2, and ``vredsum.vs``, ``vwredsumu.vs`` and
-       ``vfwredusum.vs`` with vs1 in the last register of vs2, and an
-       indexed store whose index sits in a data register that it stores
-       before the last index read. It is a known failure of this build, and
-       ``vfredosum.vs`` in the same shape passes in ``top/war_perm``.
+       ``vfwredusum.vs`` with vs1 in the last register of vs2. It is a
+       known failure of this build. ``vfredosum.vs`` in the same shape
+       passes in ``top/war_perm``.
    * - ``top/war_v0_sources``
      - v0 as vs1 and the mask, as vs2 of reductions, slides and gathers
        and the mask, as the index of a gather, and as store data, index and

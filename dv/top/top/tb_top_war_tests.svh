@@ -358,6 +358,9 @@
     war_add("vsoxei8.v, index inside the data", WAR_LSU, 64, 3, 64,
             indexed(1'b1, 1'b1, 8, 1, 16, base, 16), 17, 7, 16, 1);
     war_tame(16, 8, 1, 64'hf8);
+    war_add("vsoxei8.v, index inside the data, read after its data", WAR_LSU, 64, 3, 64,
+            indexed(1'b1, 1'b1, 8, 1, 16, base, 20), 21, 3, 20, 1);
+    war_tame(20, 8, 1, 64'hf8);
     war_add("vsoxei8.v, v0 as index and mask", WAR_LSU, 8, 3, 512,
             indexed(1'b1, 1'b1, 8, 1, 16, base, 0, 1'b0), 16, 8, 0, 1);
     war_add("vsoxseg2ei8.v, index inside field 0", WAR_LSU, 32, 2, 64,
@@ -386,9 +389,6 @@
             op_vv("vnclipu.wv", F6_VNCLIPU, 8, 16, 20), 8, 4, 20, 4);
     war_add("vfwredusum.vs, vs1 in the last register of vs2", WAR_PERM, 32, 3, 128,
             perm_named("vfwredusum.vs", 8, 16, 23), 16, 7, 23, 1);
-    war_add("vsoxei8.v, index inside the data, read after its data", WAR_LSU, 64, 3, 64,
-            indexed(1'b1, 1'b1, 8, 1, 16, VA_DATA + 64'h4000, 20), 21, 3, 20, 1);
-    war_tame(20, 8, 1, 64'hf8);
   endfunction
 
   // v0 as a data source and the mask at once, on the read paths of every unit
