@@ -775,6 +775,14 @@ A unit therefore sends no ``last`` on a source read of a v0 group that the
 mask of the same or a later step still reads (``vsub.vv v24, v0, v8, v0.t``),
 and the group is released by ``mask_last``, or at completion when vl ends
 before the mask reaches it.
+Two sources that share a group but cover different registers read it in
+different steps. In ``vfwadd.w.vv v16, v4, v4`` at e16 m2 the wide vs2 reads
+group g at step g, while the narrow vs1 reads it at steps 2g and 2g+1, so the
+last read of vs2 would release the group while vs1 still needs it. The issue
+unit marks such an instruction (``uop.rd_hold``) when two of its read ranges
+differ and overlap, and the scoreboard then ignores its ``rd_done`` and frees
+its reads at completion. The case is rare, because the specification reserves
+reading one register at two widths, and the block executes it as Spike does.
 The index and mask operands of a memory instruction are last used by its data
 phase, not by its pre-pass. These conditions only ever clear over time, so a
 request once approved stays valid while it waits for a bank.

@@ -9,10 +9,10 @@ the budgets, and reported each with a case that fails. Rows R1 to R14 are
 their findings, and every one was fixed in the plan before the RTL was
 written. A second review of the plan and the requirements found S1 to S6.
 Their fixes went into the specification and the RTL as the units were
-written, and the table gives the test that shows each one. Rows V1 and V2
+written, and the table gives the test that shows each one. Rows V1 to V3
 were added during verification. The fix of V1 gives the rules of the
-specification that answer it, and V2 was fixed in the RTL after a seed sweep
-of the random top-level tests found it.
+specification that answer it, and V2 and V3 were fixed in the RTL after
+seed sweeps of the random top-level tests found them.
 
 The last column names the lines of ``dv/tests.list`` that show each fix, as
 ``<bench> <test> <seed>``. For example ``unit/issue r5_vxsat 1`` runs the test
@@ -256,3 +256,16 @@ named line is not in the list.
      - ``top/top war_v0 1``. The sweep runs that found the fault are not
        lines of the list (verification plan, section "Seed sweep of the
        random tests").
+   * - V3
+     - ``vfwadd.w.vv v16, v4, v4`` at e16 m2 with vl 64, its upper wide
+       source arriving late behind a slow ``vle16.v v6``, then
+       ``vadd.vi v4, v4, 1``. The wide vs2 read each group of v4 and v5
+       for the last time two steps before the narrow vs1 read it, so the
+       younger ``vadd`` wrote v4 and v5 under the narrow reads.
+     - high
+     - The issue unit sets ``uop.rd_hold`` when two read ranges of an
+       instruction differ and overlap, and the scoreboard keeps that slot's
+       reads until it completes (architecture document, section
+       "Scoreboard").
+     - ``top/top war_wide 1``. The sweep run of ``fp_random`` that found
+       it (seed 306) is not a line of the list.

@@ -462,6 +462,10 @@ points.
      - a masked ``vsub.vv`` at LMUL 8 that reads v0 as its mask, in one
        shape also as vs2, waits on a slow source while a younger load
        writes v0 (V2)
+   * - ``top/top war_wide``
+     - ``.w`` forms at e16 and e32 whose wide vs2 and narrow vs1 are the
+       same register, in the FMA, the ALU and the multiplier, while a
+       younger instruction of another unit writes that register (V3)
    * - ``top/top random``, ``top/top random_fault``,
        ``top/top random_illegal``
      - random ALU, memory, ``vset`` and CSR streams, with page faults and

@@ -788,7 +788,8 @@ module mvu_fdiv
   assign unused_fields = ^{head, cfg3, exec0, capture, w_active_q, w_elem_flags_q[0], disp_uop.unit,
                            disp_uop.lmul, disp_uop.eew_d, disp_uop.eew_a, disp_uop.eew_b,
                            disp_uop.mask_dst, disp_uop.vta, disp_uop.vma, disp_uop.rs2,
-                           disp_uop.vxrm, disp_uop.mem, disp_uop.rd_groups, disp_uop.wr_groups,
+                           disp_uop.vxrm, disp_uop.mem, disp_uop.rd_groups, disp_uop.rd_hold,
+                           disp_uop.wr_groups,
                            disp_uop.vstart, in_opnd.c, in_opnd.ctx[CTX_W-1:CtxDstLast+1],
                            s0_mask_q[MASK_STEP_W-1:MaxElems]};
 

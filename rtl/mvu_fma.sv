@@ -659,7 +659,8 @@ module mvu_fma
   assign unused_fields = ^{head, exec, disp_uop.unit, disp_uop.lmul, disp_uop.eew_d,
                            disp_uop.eew_a, disp_uop.eew_b, disp_uop.mask_dst, disp_uop.vta,
                            disp_uop.vma, disp_uop.rs2, disp_uop.vxrm, disp_uop.mem,
-                           disp_uop.rd_groups, disp_uop.wr_groups, disp_uop.vstart,
+                           disp_uop.rd_groups, disp_uop.rd_hold, disp_uop.wr_groups,
+                           disp_uop.vstart,
                            opnd_i.ctx[CTX_W-1:CtxFinal+1], order_count, wb_count,
                            cpl_order_count, last_stage.step};
 

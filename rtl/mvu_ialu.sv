@@ -741,7 +741,7 @@ module mvu_ialu
   logic unused_fields;
   assign unused_fields = ^{head, exec, late, out, disp_uop.unit, disp_uop.lmul, disp_uop.eew_d, disp_uop.eew_a,
                            disp_uop.mask_dst, disp_uop.vta, disp_uop.vma, disp_uop.rs2,
-                           disp_uop.frm, disp_uop.mem, disp_uop.rd_groups,
+                           disp_uop.frm, disp_uop.mem, disp_uop.rd_groups, disp_uop.rd_hold,
                            disp_uop.wr_groups, in_opnd.c,
                            in_opnd.ctx[CTX_W-1:CtxDstLast+1]};
 

@@ -728,7 +728,7 @@ module mvu_imul
   assign unused_fields = ^{head, r0, opnd_entry, p1, p2, disp_uop.unit, disp_uop.lmul,
                            disp_uop.eew_d, disp_uop.eew_a, disp_uop.eew_b, disp_uop.mask_dst,
                            disp_uop.vstart, disp_uop.vta, disp_uop.vma, disp_uop.rs2, disp_uop.frm,
-                           disp_uop.mem, disp_uop.rd_groups, disp_uop.wr_groups,
+                           disp_uop.mem, disp_uop.rd_groups, disp_uop.rd_hold, disp_uop.wr_groups,
                            opnd_i.ctx[CTX_W-1:CtxFinal+1], order_count, wb_count,
                            cpl_order_count};
 

@@ -33,12 +33,24 @@ module mvu_issue_resolve
   endfunction
 
   logic [NUM_GROUPS-1:0] read_groups;
+  logic read_hold;
   logic [XLEN-1:0] fp_scalar;
 
+  // Two sources that share a group but cover different registers (a .w source
+  // against a narrow one, or v0 as data and as mask) read it in different
+  // steps. The earlier last read would release it for WAR while the later
+  // source still needs it, so such a slot keeps its reads until completion.
   always_comb begin
     read_groups = '0;
+    read_hold = 1'b0;
     for (int index = 0; index < NUM_READ_RANGES; index++) begin
       read_groups |= range_groups(dec_i.reads[index]);
+      for (int other = index + 1; other < NUM_READ_RANGES; other++) begin
+        if (dec_i.reads[index] != dec_i.reads[other] &&
+            (range_groups(dec_i.reads[index]) & range_groups(dec_i.reads[other])) != '0) begin
+          read_hold = 1'b1;
+        end
+      end
     end
   end
 
@@ -61,6 +73,7 @@ module mvu_issue_resolve
     staged_o.insn = dec_i.insn;
     staged_o.uop = dec_i.uop;
     staged_o.uop.rd_groups = read_groups;
+    staged_o.uop.rd_hold = read_hold;
     staged_o.uop.wr_groups = range_groups(dec_i.writes);
     if (dec_i.fp_scalar) staged_o.uop.scalar = fp_scalar;
     staged_o.result = dec_i.result;

@@ -705,6 +705,7 @@ module mvu_perm_mask
                            disp_uop.eew_a, disp_uop.eew_b, disp_uop.mask_dst, disp_uop.vstart,
                            disp_uop.vta, disp_uop.vma, disp_uop.src_a, disp_uop.rs2,
                            disp_uop.frm, disp_uop.vxrm, disp_uop.mem, disp_uop.rd_groups,
+                           disp_uop.rd_hold,
                            disp_uop.wr_groups, opnd_i.c, opnd_i.ctx[CTX_W-1:CtxLimit+LimitW],
                            order_count, beat_queued_count};
 

@@ -327,7 +327,7 @@ module mvu_perm_move_step
   assign unused_fields = ^{disp_uop.unit, disp_uop.eew_d, disp_uop.eew_a, disp_uop.eew_b,
                            disp_uop.mask_dst, disp_uop.vstart, disp_uop.vta, disp_uop.vma,
                            disp_uop.rs2, disp_uop.frm, disp_uop.vxrm, disp_uop.mem,
-                           disp_uop.rd_groups, disp_uop.wr_groups, head};
+                           disp_uop.rd_groups, disp_uop.rd_hold, disp_uop.wr_groups, head};
 
   `MVU_ASSERT_INIT(CtxFits, CTX_USED <= CTX_W)
   `MVU_ASSERT(

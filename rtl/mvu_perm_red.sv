@@ -684,6 +684,7 @@ module mvu_perm_red
                            disp_i.uop.eew_b, disp_i.uop.mask_dst, disp_i.uop.vstart,
                            disp_i.uop.vta, disp_i.uop.vma, disp_i.uop.src_a, disp_i.uop.scalar,
                            disp_i.uop.rs2, disp_i.uop.vxrm, disp_i.uop.mem, disp_i.uop.rd_groups,
+                           disp_i.uop.rd_hold,
                            disp_i.uop.wr_groups, opnd_i.slot, opnd_i.c, opnd_i.a[GROUP_W-1:LANE_W],
                            opnd_i.ctx[CTX_W-1:CtxFinal+1], fadd_tag,
                            beat_active[MASK_STEP_W-1:NumAcc]};

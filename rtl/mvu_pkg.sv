@@ -405,6 +405,7 @@ package mvu_pkg;
     vxrm_e                  vxrm;
     mem_info_t              mem;
     logic [NUM_GROUPS-1:0]  rd_groups;
+    logic                   rd_hold;
     logic [NUM_GROUPS-1:0]  wr_groups;
   } uop_t;
 

@@ -411,6 +411,7 @@ module mvu_seq
       .alloc_valid_i    (disp_fire),
       .alloc_slot_i     (disp_slot_o),
       .alloc_rd_groups_i(disp_uop_i.rd_groups),
+      .alloc_rd_hold_i  (disp_uop_i.rd_hold),
       .alloc_wr_groups_i(disp_uop_i.wr_groups),
       .complete_set_i   (complete_set),
       .flush_set_i      (flush_set),

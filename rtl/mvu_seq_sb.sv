@@ -23,6 +23,7 @@ module mvu_seq_sb
   input logic                      alloc_valid_i,
   input logic     [    SLOT_W-1:0] alloc_slot_i,
   input logic     [NUM_GROUPS-1:0] alloc_rd_groups_i,
+  input logic                      alloc_rd_hold_i,
   input logic     [NUM_GROUPS-1:0] alloc_wr_groups_i,
   input logic     [ NUM_SLOTS-1:0] complete_set_i,
   input logic     [ NUM_SLOTS-1:0] flush_set_i,
@@ -47,6 +48,7 @@ module mvu_seq_sb
   group_mask_t unwritten_d[NUM_SLOTS];
   group_mask_t reading_q[NUM_SLOTS];
   group_mask_t reading_d[NUM_SLOTS];
+  logic [NUM_SLOTS-1:0] hold_reads_q;
 
   // Hazards over older slots
   group_mask_t write_block_q[NUM_SLOTS];
@@ -67,7 +69,8 @@ module mvu_seq_sb
       end
 
       for (int rq = 0; rq < NUM_RQ; rq++) begin
-        if (rd_done_i[rq].valid && rd_done_i[rq].slot == SLOT_W'(slot)) begin
+        if (rd_done_i[rq].valid && rd_done_i[rq].slot == SLOT_W'(slot) &&
+            !hold_reads_q[slot]) begin
           reading_d[slot] = reading_d[slot] & ~rd_done_i[rq].release_groups;
         end
       end
@@ -82,6 +85,15 @@ module mvu_seq_sb
         unwritten_d[slot] = alloc_wr_groups_i;
         reading_d[slot]   = alloc_rd_groups_i;
       end
+    end
+  end
+
+  // Reads kept until completion
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_reads_q <= '0;
+    end else if (alloc_valid_i) begin
+      hold_reads_q[alloc_slot_i] <= alloc_rd_hold_i;
     end
   end
 

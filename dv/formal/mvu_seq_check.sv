@@ -64,7 +64,8 @@ module mvu_seq_check
     input logic [NUM_GROUPS-1:0] sb_unwritten_q [NUM_SLOTS],
     input logic [NUM_GROUPS-1:0] sb_reading_q   [NUM_SLOTS],
     input logic [NUM_GROUPS-1:0] sb_write_block_q[NUM_SLOTS],
-    input logic [NUM_GROUPS-1:0] sb_read_block_q[NUM_SLOTS]
+    input logic [NUM_GROUPS-1:0] sb_read_block_q[NUM_SLOTS],
+    input logic [ NUM_SLOTS-1:0] sb_hold_reads_q
 );
 
   typedef logic [NUM_SLOTS-1:0] slot_mask_t;
@@ -106,6 +107,7 @@ module mvu_seq_check
   slot_mask_t unreported_q, unreported_d;
   slot_mask_t fault_open_q, fault_open_d;
   slot_mask_t seen_kill_q, seen_kill_d;
+  slot_mask_t hold_reads_q, hold_reads_d;
   slot_mask_t open;
   slot_mask_t age_q[NUM_SLOTS];
   slot_mask_t age_d[NUM_SLOTS];
@@ -125,6 +127,7 @@ module mvu_seq_check
     fault_open_d = (fault_open_q | (faulted & ~seen_kill_q)) & ~flushed;
     seen_kill_d = seen_kill_q;
     is_mem_d = is_mem_q;
+    hold_reads_d = hold_reads_q;
     if (flush_o.valid) begin
       fault_open_d = '0;
       seen_kill_d  = seen_kill_q | live_q;
@@ -141,7 +144,7 @@ module mvu_seq_check
         end
       end
       for (int rq = 0; rq < NUM_RQ; rq++) begin
-        if (rd_done_i[rq].valid && rd_done_i[rq].slot == SLOT_W'(slot)) begin
+        if (rd_done_i[rq].valid && rd_done_i[rq].slot == SLOT_W'(slot) && !hold_reads_q[slot]) begin
           to_read_d[slot] = to_read_d[slot] & ~rd_done_i[rq].release_groups;
         end
       end
@@ -155,6 +158,7 @@ module mvu_seq_check
       if (alloc[slot]) begin
         may_write_d[slot] = disp_uop_i.wr_groups;
         to_read_d[slot] = disp_uop_i.rd_groups;
+        hold_reads_d[slot] = disp_uop_i.rd_hold;
         age_d[slot] = ~alloc;
         is_mem_d[slot] = disp_uop_i.unit == UNIT_LSU;
         unreported_d[slot] = disp_uop_i.unit == UNIT_LSU;
@@ -171,6 +175,7 @@ module mvu_seq_check
       unreported_q <= '0;
       fault_open_q <= '0;
       seen_kill_q <= '0;
+      hold_reads_q <= '0;
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
         may_write_q[slot] <= '0;
         to_read_q[slot] <= '0;
@@ -184,6 +189,7 @@ module mvu_seq_check
       unreported_q <= unreported_d;
       fault_open_q <= fault_open_d;
       seen_kill_q <= seen_kill_d;
+      hold_reads_q <= hold_reads_d;
       may_write_q <= may_write_d;
       to_read_q <= to_read_d;
       age_q <= age_d;
@@ -315,6 +321,7 @@ module mvu_seq_check
       mask_mismatch[slot] =
           ((may_write_q[slot] ^ (live_q[slot] ? sb_unwritten_q[slot] : '0))) != '0 ||
           ((to_read_q[slot] ^ (live_q[slot] ? sb_reading_q[slot] : '0))) != '0 ||
+          (live_q[slot] && hold_reads_q[slot] != sb_hold_reads_q[slot]) ||
           (valid_q[slot] && complete_q[slot] &&
            ((sb_unwritten_q[slot] | sb_reading_q[slot])) != '0);
       compute_behind_open[slot] = live_q[slot] && !is_mem_q[slot] && (age_q[slot] & open) != '0;
