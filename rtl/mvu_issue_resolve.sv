@@ -34,6 +34,8 @@ module mvu_issue_resolve
 
   logic [NUM_GROUPS-1:0] read_groups;
   logic [XLEN-1:0] fp_scalar;
+  logic reads_element_zero;
+  logic no_body;
 
   always_comb begin
     read_groups = '0;
@@ -41,6 +43,13 @@ module mvu_issue_resolve
       read_groups |= range_groups(dec_i.reads[index]);
     end
   end
+
+  // An instruction with no active element holds no group, so younger readers
+  // and writers of its registers need not wait for its in-order completion.
+  // vmv.x.s and vfmv.f.s read element 0 whatever vl and vstart are.
+  assign reads_element_zero = dec_i.uop.unit == UNIT_PERM &&
+      perm_op_e'(dec_i.uop.op) inside {PERM_MV_X_S, PERM_FMV_F_S};
+  assign no_body = VL_W'(dec_i.uop.vstart) >= dec_i.uop.vl && !reads_element_zero;
 
   // Unbox FP16 and FP32 scalars
   always_comb begin
@@ -60,8 +69,8 @@ module mvu_issue_resolve
     staged_o.ff = dec_i.ff;
     staged_o.insn = dec_i.insn;
     staged_o.uop = dec_i.uop;
-    staged_o.uop.rd_groups = read_groups;
-    staged_o.uop.wr_groups = range_groups(dec_i.writes);
+    staged_o.uop.rd_groups = no_body ? '0 : read_groups;
+    staged_o.uop.wr_groups = no_body ? '0 : range_groups(dec_i.writes);
     if (dec_i.fp_scalar) staged_o.uop.scalar = fp_scalar;
     staged_o.result = dec_i.result;
     staged_o.csr_after = dec_i.csr_after;

@@ -459,6 +459,26 @@ case("vl4re16.v v4,(a0)")
 case("vs2r.v v6,(a0)", "e8mf8")
 case("vmv4r.v v4,v8", "e8mf8")
 
+# No active element, so no group is held
+case("vadd.vv v8,v16,v24,v0.t", "e8m8", avl=0)
+case("vfmacc.vv v4,v8,v12", "e32m4", avl=0)
+case("vredsum.vs v1,v8,v2", "e8m8", avl=0)
+case("vcpop.m a2,v2,v0.t", "e8m8", avl=0)
+case("vmv.s.x v3,a0", "e8m8", avl=0)
+case("vmv.x.s a2,v3", "e64m8", avl=0)
+case("vfmv.f.s fa2,v5", "e16m4", avl=0)
+case("vmv2r.v v2,v4", "e32m1", avl=0, evl=32)
+case("vle32.v v1,(a0)", avl=8, vstart=8)
+case("vluxei16.v v8,(a0),v16,v0.t", "e8m4", avl=40, vstart=100)
+case("vsse64.v v4,(a0),a1", "e64m2", avl=0)
+case("vlm.v v3,(a0)", "e8m8", avl=0, evl=0)
+case("vlm.v v3,(a0)", "e8m8", avl=9, vstart=1, evl=2)
+case("vsm.v v3,(a0)", "e8m8", avl=16, vstart=2, evl=2)
+case("vl1re16.v v1,(a0)", vstart=32, evl=32)
+case("vl2re8.v v2,(a0)", "ill", vstart=127, evl=128)
+case("vs4r.v v4,(a0)", "e8m1", avl=0, vstart=255, evl=256)
+case("vs4r.v v4,(a0)", "e8m1", vstart=256, evl=256)
+
 # Widening overlap at every LMUL. The destination is v8 and one narrow source
 # walks across it, so a destination of the wrong size moves the legal spot.
 for name, lmul in [("mf8", -3), ("mf4", -2), ("mf2", -1), ("m1", 0), ("m2", 1), ("m4", 2)]:
@@ -539,12 +559,35 @@ def first_group(reg):
     return 1 << (2 * reg)
 
 
-def groups(asm, word, vt):
+def effective_vl(name, word, vt, avl):
+    """Element count of an instruction (RISC-V V extension 1.0, sections 7.8,
+    7.9 and 16.6): whole-register accesses and moves ignore vl, and vlm.v and
+    vsm.v move ceil(vl / 8) bytes."""
+    raw = vtype(vt)
+    vl = min(avl, vlmax(raw))
+    whole = re.fullmatch(r"v(?:l(\d)re(\d+)|s(\d)r)\.v", name)
+    move = re.fullmatch(r"vmv(\d)r\.v", name)
+    if whole:
+        regs = int(whole.group(1) or whole.group(3))
+        eew = int(whole.group(2) or 8)
+        return regs * 512 // eew
+    if move:
+        return int(move.group(1)) * 512 // (8 << ((raw >> 3) & 7))
+    if name in ("vlm.v", "vsm.v"):
+        return (vl + 7) // 8
+    return vl
+
+
+def groups(asm, word, vt, avl=8, vstart=0):
     """(read, write) group masks of a vector instruction, None for vset* and CSR
-    accesses, which dispatch nothing."""
+    accesses, which dispatch nothing. An instruction with no active element
+    (vstart at or past its element count) holds no group, except vmv.x.s and
+    vfmv.f.s, which read element 0 whatever vl is (section 16.1)."""
     name = asm.split()[0]
     if name.startswith(("vset", "csr")):
         return None
+    if vstart >= effective_vl(name, word, vt, avl) and name not in ("vmv.x.s", "vfmv.f.s"):
+        return 0, 0
     vd, vs1, vs2 = (word >> 7) & 31, (word >> 15) & 31, (word >> 20) & 31
     masked = not (word >> 25) & 1
     sew = lmul = 0
@@ -679,9 +722,10 @@ def write_table(path, words):
                 values.append(checks.get(key, 0))
             # Bit 4: a legal case that dispatches one micro-op with these groups
             read, write = 0, 0
-            if entry["legal"] and groups(entry["asm"], word, entry["vt"]) is not None:
+            found = groups(entry["asm"], word, entry["vt"], entry["avl"], entry["vstart"])
+            if entry["legal"] and found is not None:
                 mask |= 1 << 4
-                read, write = groups(entry["asm"], word, entry["vt"])
+                read, write = found
             if mask & 0xc and not mask & 0x10:
                 sys.exit("micro-op checks on a case that dispatches nothing: " + entry["asm"])
             raw = vtype(entry["vt"])
