@@ -117,6 +117,8 @@ module tb_seq;
     logic [63:0] wr_groups = '0;
     step_c steps[$];
     int orders = 0;
+    // Completes only after this one, as a unit's in-order completion queue does
+    insn_c behind = null;
 
     // Pre-pass plan
     pp_kind_e pp_kind;
@@ -1110,6 +1112,7 @@ module tb_seq;
       int delay = 0;
       if (insn.cpl_queued || insn.flushed || insn.steps_left > 0) return;
       if (insn.mem && !insn.pp_done) return;
+      if (insn.behind != null && !insn.behind.complete) return;
       // A store reports its first burst before it can complete
       if (insn.moved_queued && !insn.moved_sent) return;
       delay = (insn.mem && insn.store) ? rnd_between(1, store_resp_max) : int'(rnd(3));
@@ -1266,6 +1269,9 @@ module tb_seq;
           void'(cpl_queue[index].pop_front());
           cpl_now[index].complete = 1'b1;
           progress = 1'b1;
+          foreach (live[position]) begin
+            if (live[position].behind == cpl_now[index]) try_complete(live[position]);
+          end
         end
       end
 
@@ -1733,6 +1739,42 @@ module tb_seq;
     end
   endtask
 
+  // An instruction with no active element comes from decode with no groups.
+  // Behind a long divide of its own unit it completes after the divide, and a
+  // reader of its destination, a writer of its source and a writer of v0 (its
+  // mask) are forwarded before the divide writes anything.
+  task automatic test_vl0_free();
+    insn_c insns[$];
+    insn_c divide = m.make_compute("vfdiv", UNIT_FDIV, 0, 3, 8, 8, 24, 16, 8, 0, 0, -1);
+    insn_c empty = m.make_compute("vfdiv.vl0", UNIT_FDIV, 0, 3, 4, 2, 2, 2, 2, 0, 1, 0);
+    insn_c reader = m.make_compute("vadd", UNIT_IALU, 0, 3, 6, 2, -1, 4, 2, 0, 0, -1);
+    insn_c source = m.make_compute("vmul", UNIT_IMUL, 0, 3, 2, 2, -1, 4, 2, 0, 0, -1);
+    insn_c mask = m.make_compute("vmseq", UNIT_PERM, 0, 3, 0, 1, -1, 4, 2, 0, 0, 1);
+    int first_write;
+    empty.rd_groups = '0;
+    empty.wr_groups = '0;
+    empty.behind = divide;
+    m.quiet_knobs();
+    m.lat_min[WP_FDIV] = 40;
+    m.lat_max[WP_FDIV] = 40;
+    insns = '{divide, empty, reader, source, mask};
+    run_program(insns);
+    first_write = m.written_at(divide.id, 16);
+    for (int group = 16; group < 32; group++) begin
+      if (m.written_at(divide.id, group) < first_write) first_write = m.written_at(divide.id, group);
+    end
+    m.expect_after("empty instruction completes after the divide", empty.cpl_at, divide.cpl_at);
+    for (int group = 8; group < 12; group++) begin
+      m.expect_after("reader of the empty destination waits for no divide write", first_write,
+                     m.read_at(reader.id, group));
+    end
+    for (int group = 4; group < 8; group++) begin
+      m.expect_after("writer of the empty source waits for no divide write", first_write,
+                     m.dst_at(source.id, group));
+    end
+    m.expect_after("writer of v0 waits for no divide write", first_write, m.dst_at(mask.id, 0));
+  endtask
+
   // R4a: WAR on v0 is released by the last masked step only
   task automatic test_r4_mask();
     insn_c insns[$];
@@ -2100,6 +2142,7 @@ module tb_seq;
       "fault_hold": test_fault_hold();
       "fault_release": test_fault_release();
       "forward_latency": test_forward_latency();
+      "vl0_free": test_vl0_free();
       "reset_mid": test_reset_mid();
       default: m.fail($sformatf("unknown test %s", m.test_name));
     endcase
