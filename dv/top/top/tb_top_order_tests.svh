@@ -364,6 +364,131 @@
     finish();
   endtask
 
+  // First read grant and first write of one watched group each
+  int     watch_read_group = -1;
+  int     watch_write_group = -1;
+  longint watch_read_at;
+  longint watch_write_at;
+
+  // The netlist build has no internal channel names, so it runs no vl0_chain
+`ifndef MVU_NETLIST
+  always @(negedge clk) begin
+    if (env != null && rst_n) begin
+      for (int q = 0; q < NUM_RQ; q++)
+        if (watch_read_group >= 0 && watch_read_at < 0 && u_dut.vrf_rq_valid[q] &&
+            u_dut.vrf_rq_ready[q] && reads_group(u_dut.vrf_rq[q], watch_read_group))
+          watch_read_at = env.cycle;
+      for (int p = 0; p < NUM_WP; p++)
+        if (watch_write_group >= 0 && watch_write_at < 0 && u_dut.wr_done[p].valid &&
+            int'(u_dut.wr_done[p].group) == watch_write_group)
+          watch_write_at = env.cycle;
+    end
+  end
+`endif
+
+  // One round of vl0_chain. A long producer, then, with_empty set, an
+  // instruction with no active element in the producer's unit, then a reader
+  // of that instruction's destination (vadd.vv v6, v4, v4) and a writer of
+  // one of its registers, neither of which depends on the producer. The gaps
+  // run from the acceptance of the reader and the writer to their first read
+  // and write of the watched groups.
+  task automatic vl0_chain_round(int kind, bit with_empty, output longint read_gap,
+                                 output longint write_gap);
+    /*verilator no_inline_task*/
+    bit [63:0] hole = VA_HOLE + 64'h40;
+    int        long_index;
+    int        empty_index;
+    int        read_index;
+    int        write_index;
+    int        write_reg;
+
+    if (kind < 2) order_fp_operands();
+    set_config(64, 64, 3);
+    run_program();
+
+    long_index = env.prog.size();
+    if (kind < 2) env.add(fp_named_vv("vfdiv", 8, 16, 24));
+    else env.add(vload(64, 8, VA_DATA + 64'h2000));
+    set_config(kind == 3 ? 16 : 0, 64, 1);
+    if (kind == 3) env.add(csrwi(CSR_VSTART, 5'd20));
+    empty_index = env.prog.size();
+    if (with_empty) begin
+      case (kind)
+        0: env.add(fp_named_vv("vfsqrt.v", 4, 2, 0));
+        1: env.add(fp_named_vv("vfdiv", 4, 2, 2, 1'b0));
+        2: env.add(vload(64, 4, hole));
+        default: env.add(vstore(64, 4, hole));
+      endcase
+    end
+
+    set_config(16, 64, 1);
+    read_index = env.prog.size();
+    env.add(op_vv("vadd", F6_VADD, 6, 4, 4));
+    write_index = env.prog.size();
+    case (kind)
+      0: write_reg = 2;
+      1: write_reg = 0;
+      default: write_reg = 4;
+    endcase
+    if (kind == 1) env.add(op_vv("vmseq", F6_VMSEQ, 0, 4, 4));
+    else env.add(op_vv("vmul", F6_VMUL, write_reg, kind == 0 ? 4 : 2, kind == 0 ? 4 : 2, 1'b1,
+                       F3_MVV));
+
+    watch_read_group = 4 * GROUPS_PER_REG;
+    watch_write_group = write_reg * GROUPS_PER_REG;
+    watch_read_at = -1;
+    watch_write_at = -1;
+    run_program();
+    watch_read_group = -1;
+    watch_write_group = -1;
+
+    if (watch_read_at < 0 || watch_write_at < 0) begin
+      env.fail($sformatf("round %0d: reader or writer never seen (read at %0d, write at %0d)",
+                         kind, watch_read_at, watch_write_at));
+      return;
+    end
+    read_gap = watch_read_at - order_accepted[read_index];
+    write_gap = watch_write_at - order_accepted[write_index];
+
+    // A compute producer responds at its completion, so neither may wait for it
+    if (kind < 2 && (watch_read_at >= env.resp_cycle[long_index] ||
+                     watch_write_at >= env.resp_cycle[long_index]))
+      env.fail($sformatf("round %0d: read at %0d and write at %0d, producer responded at %0d",
+                         kind, watch_read_at, watch_write_at, env.resp_cycle[long_index]));
+    if (with_empty) order_overlap(long_index, empty_index);
+  endtask
+
+  // Each kind of round runs without and with the empty instruction. The empty
+  // instruction writes nothing, so its registers are ready for a reader or
+  // writer exactly when they would be without it. We allow it the cost of one
+  // chaining step of the specification, 3 cycles from the write that makes a
+  // group readable to the consumer's first read grant, over the run without it.
+  task automatic test_vl0_chain();
+    /*verilator no_inline_task*/
+    string  kinds[4] = '{"vfsqrt.v behind vfdiv.vv", "masked vfdiv.vv behind vfdiv.vv",
+                         "vle64.v behind a slow vle64.v", "vse64.v at vstart 20 behind a slow vle64.v"};
+    longint worst = 0;
+    prologue();
+    quiet_world();
+    env.mem_lat_min = 300;
+    env.mem_lat_max = 300;
+    fp_areas_reset();
+    foreach (kinds[kind]) begin
+      longint read_alone, write_alone, read_gap, write_gap;
+      vl0_chain_round(kind, 1'b0, read_alone, write_alone);
+      vl0_chain_round(kind, 1'b1, read_gap, write_gap);
+      $display("vl0_chain %s: read %0d cycles after acceptance (%0d without it), write %0d (%0d)",
+               kinds[kind], read_gap, read_alone, write_gap, write_alone);
+      if (read_gap - read_alone > worst) worst = read_gap - read_alone;
+      if (write_gap - write_alone > worst) worst = write_gap - write_alone;
+      if (read_gap - read_alone > 3 || write_gap - write_alone > 3)
+        env.fail($sformatf("%s: the empty instruction delays its reader by %0d and its writer by %0d cycles, at most 3",
+                           kinds[kind], read_gap - read_alone, write_gap - write_alone));
+    end
+    $display("METRIC vl0_chain_delay %0d target 3", worst);
+    finish();
+  endtask
+
   task automatic run_order_test(string name, output bit found);
     /*verilator no_inline_task*/
     found = 1'b1;
@@ -372,6 +497,7 @@
       "vl0_order_fdiv": test_vl0_order_fp(1'b1);
       "vl0_order_ialu": test_vl0_order_ialu();
       "vl0_order_vstart": test_vl0_order_vstart();
+      "vl0_chain": test_vl0_chain();
       "r1_fma": test_r1_fma();
       "r2_fdiv": test_r2_fdiv();
       "r4_fp": test_r4_fp();
