@@ -186,6 +186,20 @@ module mvu_seq_sb
   end
 `endif
 
+`ifndef SYNTHESIS
+  // Slots allocated with no group, which decode gives an instruction with no
+  // active element
+  logic [NUM_SLOTS-1:0] holds_nothing_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      holds_nothing_q <= '0;
+    end else if (alloc_valid_i) begin
+      holds_nothing_q[alloc_slot_i] <= alloc_rd_groups_i == '0 && alloc_wr_groups_i == '0;
+    end
+  end
+`endif
+
   // Invariants
   `MVU_ASSERT(BlockMatchesSlots, block_mismatch == '0, clk_i, rst_ni)
   `MVU_ASSERT(NoForwardWithHazard, (vrf_rq_valid_o & forward_hazard) == '0, clk_i, rst_ni)
@@ -223,10 +237,14 @@ module mvu_seq_sb
         clk_i, rst_ni)
     `MVU_ASSERT(ReleaseFromLiveSlot, rd_done_i[rq].valid |-> slot_valid_q_i[rd_done_i[rq].slot],
                 clk_i, rst_ni)
+    `MVU_ASSERT(NoRequestWithoutGroups, rq_valid_i[rq] |-> !holds_nothing_q[rq_i[rq].slot], clk_i,
+                rst_ni)
   end
 
   for (genvar wp = 0; wp < NUM_WP; wp++) begin : g_wp_checks
     `MVU_ASSERT(WriteFromLiveSlot, wr_done_i[wp].valid |-> slot_valid_q_i[wr_done_i[wp].slot],
+                clk_i, rst_ni)
+    `MVU_ASSERT(NoWriteWithoutGroups, wr_done_i[wp].valid |-> !holds_nothing_q[wr_done_i[wp].slot],
                 clk_i, rst_ni)
   end
 
