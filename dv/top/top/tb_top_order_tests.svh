@@ -370,7 +370,7 @@
   longint watch_read_at;
   longint watch_write_at;
 
-  // The netlist build has no internal channel names, so it runs no vl0_chain
+  // Left out of the netlist build, which keeps no internal channel names
 `ifndef MVU_NETLIST
   always @(negedge clk) begin
     if (env != null && rst_n) begin
