@@ -779,16 +779,33 @@ The index and mask operands of a memory instruction are last used by its data
 phase, not by its pre-pass. These conditions only ever clear over time, so a
 request once approved stays valid while it waits for a bank.
 
+An instruction with no active element, whose ``vstart`` is at or past its
+element count, reads and writes no register, so the resolve stage of
+``mvu_issue`` gives it empty ``rd_groups`` and ``wr_groups`` and it holds
+nothing here. It still takes a slot and completes in order in its unit. The
+element count is ``uop.vl``, which is vl for most instructions, the
+whole-register count for whole-register accesses and ``vmv<nr>r.v``, and
+ceil(vl / 8) for ``vlm.v`` and ``vsm.v``. ``vmv.x.s`` and ``vfmv.f.s`` keep
+the first group of vs2, because they read element 0 whatever vl and
+``vstart`` are. For example, ``vfsqrt.v v4, v2`` with vl 0 behind a long
+``vfdiv.vv v8, v16, v24`` completes after the divide, but a younger
+``vadd.vv v6, v4, v4`` reads v4 at once. A simulation assertion in
+``mvu_seq_sb`` checks that no unit sends a request or a write for such a
+slot. Instructions whose body turns out empty only in their unit, such as a
+``vslideup`` by vl or more, keep their groups until they complete.
+
 We check every older writer of a group instead of recording one producer per
 operand at dispatch. Two writers of one group can be in flight at once
 (``vfmacc.vf v8, f0, v16`` twice around a reader), a producer at LMUL 8 and
 one at LMUL 1 can cover the same group, and a segment load writes its fields'
 groups in an order that no single counter follows. A recorded producer or a
 per-register count gets each of these wrong, and the mask check gets them all
-right without special cases. A group that a short instruction skips (tail, vl
-0) is not in ``written``, but the slot becomes ``complete`` only after its
+right without special cases. A group that a short instruction skips (its
+tail) is not in ``written``, but the slot becomes ``complete`` only after its
 last write, and any older writer that has not written the group still blocks
-the reader. A short producer therefore never hides an older long one.
+the reader. An empty instruction has the group in neither mask, so the older
+writer blocks the reader directly. A short producer therefore never hides an
+older long one.
 
 Because the checks are made when the operands are read, writes never wait on
 a hazard and a compute pipeline never stalls on one. Loads are the exception,
@@ -814,10 +831,9 @@ either. It is marked finished at dispatch, and completions leave in dispatch
 order from a queue of slots, so it completes only after every older
 instruction of its unit. A last step that drains in the cycle in which such
 an instruction leaves is marked finished as well and completes one cycle
-later. Other instructions lose no step and no write cycle to it. Note that
-the scoreboard keeps the destination groups of an empty instruction until it
-completes, so a later reader or writer of those groups also waits for the
-older instructions of the unit.
+later. Other instructions lose no step and no write cycle to it. Because
+an empty instruction holds no group in the scoreboard (see `Scoreboard`_), a
+later reader or writer of its registers does not wait for its completion.
 
 ``mvu_ialu`` computes a step across the four lanes in one stage and writes it
 in the next. Fixed-point steps take one more stage, in which the vxrm rounding

@@ -9,9 +9,9 @@ the budgets, and reported each with a case that fails. Rows R1 to R14 are
 their findings, and every one was fixed in the plan before the RTL was
 written. A second review of the plan and the requirements found S1 to S6.
 Their fixes went into the specification and the RTL as the units were
-written, and the table gives the test that shows each one. Rows V1 and V2
-were added during verification. The fix of V1 gives the rules of the
-specification that answer it, and V2 is still open.
+written, and the table gives the test that shows each one. Rows V1 to V3
+were added during verification. The fixes of V1 and V3 give the rules of the
+specification that answer them, and V2 is still open.
 
 A test is named ``<bench>/<test>``. For example ``issue/r5_vxsat`` is the
 test ``r5_vxsat`` of the testbench in ``dv/unit/issue``, run by the line
@@ -238,3 +238,21 @@ is marked as a known failure and is listed in ``dv/known_failures.txt``.
        group, so that the mask's own last read releases it.
      - ``top/war_v0`` (a known failure), found by a seed sweep of the random
        top-level tests
+   * - V3
+     - ``vfdiv.vv v8, v16, v24`` at e64 m8, then ``vfsqrt.v v4, v2`` with
+       vl 0, then ``vadd.vv v6, v4, v4`` and ``vmul.vv v2, v4, v4`` at vl
+       16. The vl 0 instruction reads and writes nothing, but it held v2 and
+       v4 in the scoreboard until it completed behind the divide, so both
+       younger instructions waited for a divide they do not depend on. A
+       ``vle64.v`` with vl 0 or a ``vse64.v`` with ``vstart`` at or past vl
+       behind a slow load did the same.
+     - medium
+     - An instruction with no active element (``vstart`` at or past vl, or
+       past the element count that whole-register accesses and moves,
+       ``vlm.v`` and ``vsm.v`` take instead of vl) is given no read or write
+       group, and it still completes in order in its unit. ``vmv.x.s`` and
+       ``vfmv.f.s`` keep their source group, since they read element 0
+       whatever vl is. The older writers of a group still block its
+       readers directly, so V1 holds.
+     - ``top/vl0_chain``, ``seq/vl0_free``, ``issue/decode`` (cases with no
+       active element)

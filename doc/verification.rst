@@ -312,6 +312,18 @@ review gives them, with the FP units.
        ``vle64.v v8`` at vl 0, all on an unmapped page, so any access traps.
        Then a ``vfadd.vv`` with ``vstart`` 4 behind another divide must trap
        with illegal instruction after the divide has retired (V1).
+   * - ``top/vl0_chain``
+     - a long producer, an instruction with no active element in its unit,
+       then ``vadd.vv v6, v4, v4`` and a writer of one of the empty
+       instruction's registers at vl 16, each round run with and without the
+       empty instruction. The producers are ``vfdiv.vv`` at e64 LMUL 8 (with
+       ``vfsqrt.v v4, v2`` and a masked ``vfdiv.vv v4, v2, v2`` at vl 0) and
+       a ``vle64.v`` at LMUL 8 on a 300-cycle memory (with ``vle64.v v4`` at
+       vl 0 and ``vse64.v v4`` at ``vstart`` 20 and vl 16). From its
+       acceptance, the first read of v4 and the first write of the watched
+       register may come at most 3 cycles later than without the empty
+       instruction, the chaining target, and behind the divide they must
+       come before the divide responds (V3).
    * - ``top/r1_fma``
      - ``vfmacc.vf v8, f0, v16``, ``vfadd.vv v24, v8, v9``,
        ``vfmacc.vf v8, f1, v17`` and ``vse.v v8`` at LMUL 1 and SEW 64, 32

@@ -254,9 +254,12 @@ the longer story where there is one.
   not give.
 - A load may wait longer than it needs behind completed stores, because
   completed stores are kept as two byte spans.
-- An instruction with vl 0 holds its destination groups in the sequencer's
-  scoreboard until it completes in order, so a later reader of those groups
-  waits for every older instruction of its unit instead of chaining.
+- Only an instruction whose element count leaves no body (vl 0, or `vstart`
+  at or past that count) gives up its register groups at decode. A
+  `vslideup` by vl or more and an instruction whose mask enables no element
+  keep their groups until they complete in order, so a later reader of those
+  groups waits for the older instructions of their unit, because decode does
+  not compare the slide offset and cannot see the mask.
 - The protocol models take a TLB request in the step that raises it and give
   each program at most one interrupt, so they cover no withdrawn request and
   cannot show a livelock under repeated kills.
