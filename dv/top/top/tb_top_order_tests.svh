@@ -393,7 +393,7 @@
   // run from the acceptance of the reader and the writer to their first read
   // and write of the watched groups.
   task automatic vl0_chain_round(int kind, bit with_empty, output longint read_gap,
-                                 output longint write_gap);
+                                 output longint write_gap, output bit waited);
     /*verilator no_inline_task*/
     bit [63:0] hole = VA_HOLE + 64'h40;
     int        long_index;
@@ -450,11 +450,9 @@
     read_gap = watch_read_at - order_accepted[read_index];
     write_gap = watch_write_at - order_accepted[write_index];
 
-    // A compute producer responds at its completion, so neither may wait for it
-    if (kind < 2 && (watch_read_at >= env.resp_cycle[long_index] ||
-                     watch_write_at >= env.resp_cycle[long_index]))
-      env.fail($sformatf("round %0d: read at %0d and write at %0d, producer responded at %0d",
-                         kind, watch_read_at, watch_write_at, env.resp_cycle[long_index]));
+    // A compute producer responds at its completion
+    waited = kind < 2 && (watch_read_at >= env.resp_cycle[long_index] ||
+                          watch_write_at >= env.resp_cycle[long_index]);
     if (with_empty) order_overlap(long_index, empty_index);
   endtask
 
@@ -475,13 +473,17 @@
     fp_areas_reset();
     foreach (kinds[kind]) begin
       longint read_alone, write_alone, read_gap, write_gap;
-      vl0_chain_round(kind, 1'b0, read_alone, write_alone);
-      vl0_chain_round(kind, 1'b1, read_gap, write_gap);
+      bit waited_alone, waited;
+      vl0_chain_round(kind, 1'b0, read_alone, write_alone, waited_alone);
+      vl0_chain_round(kind, 1'b1, read_gap, write_gap, waited);
       $display("vl0_chain %s: read %0d cycles after acceptance (%0d without it), write %0d (%0d)",
                kinds[kind], read_gap, read_alone, write_gap, write_alone);
       if (read_gap - read_alone > worst) worst = read_gap - read_alone;
       if (write_gap - write_alone > worst) worst = write_gap - write_alone;
-      if (read_gap - read_alone > 3 || write_gap - write_alone > 3)
+      if (waited_alone || waited)
+        env.fail($sformatf("%s: the reader or the writer waited for the producer's response",
+                           kinds[kind]));
+      else if (read_gap - read_alone > 3 || write_gap - write_alone > 3)
         env.fail($sformatf("%s: the empty instruction delays its reader by %0d and its writer by %0d cycles, at most 3",
                            kinds[kind], read_gap - read_alone, write_gap - write_alone));
     end
