@@ -9,10 +9,10 @@ the budgets, and reported each with a case that fails. Rows R1 to R14 are
 their findings, and every one was fixed in the plan before the RTL was
 written. A second review of the plan and the requirements found S1 to S6.
 Their fixes went into the specification and the RTL as the units were
-written, and the table gives the test that shows each one. Rows V1 to V3
-were added during verification. The fix of V1 gives the rules of the
-specification that answer it, and V2 and V3 were fixed in the RTL after
-seed sweeps of the random top-level tests found them.
+written, and the table gives the test that shows each one. Rows V1 to V4
+were added during verification. The fixes of V1 and V4 give the rules of
+the specification that answer them, and V2 and V3 were fixed in the RTL
+after seed sweeps of the random top-level tests found them.
 
 The last column names the lines of ``dv/tests.list`` that show each fix, as
 ``<bench> <test> <seed>``. For example ``unit/issue r5_vxsat 1`` runs the test
@@ -269,3 +269,21 @@ named line is not in the list.
        "Scoreboard").
      - ``top/top war_wide 1``. The sweep run of ``fp_random`` that found
        it (seed 306) is not a line of the list.
+   * - V4
+     - ``vfdiv.vv v8, v16, v24`` at e64 m8, then ``vfsqrt.v v4, v2`` with
+       vl 0, then ``vadd.vv v6, v4, v4`` and ``vmul.vv v2, v4, v4`` at vl
+       16. The vl 0 instruction reads and writes nothing, but it held v2 and
+       v4 in the scoreboard until it completed behind the divide, so both
+       younger instructions waited for a divide they do not depend on. A
+       ``vle64.v`` with vl 0 or a ``vse64.v`` with ``vstart`` at or past vl
+       behind a slow load did the same.
+     - medium
+     - An instruction with no active element (``vstart`` at or past vl, or
+       past the element count that whole-register accesses and moves,
+       ``vlm.v`` and ``vsm.v`` take instead of vl) is given no read or write
+       group, and it still completes in order in its unit. ``vmv.x.s`` and
+       ``vfmv.f.s`` keep their source group, since they read element 0
+       whatever vl is. The older writers of a group still block its
+       readers directly, so V1 holds.
+     - ``top/top vl0_chain 1``, ``unit/seq vl0_free 1``,
+       ``unit/issue decode 1`` (cases with no active element)
