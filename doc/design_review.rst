@@ -267,8 +267,10 @@ named line is not in the list.
        instruction differ and overlap, and the scoreboard keeps that slot's
        reads until it completes (architecture document, section
        "Scoreboard").
-     - ``top/top war_wide 1``. The sweep run of ``fp_random`` that found
-       it (seed 306) is not a line of the list.
+     - ``top/top war_wide 1``, and ``top/top war_overlap 1`` for
+       ``vwadd.wv``, ``vnsrl.wv``, ``vnclipu.wv``, ``vfwadd.wv`` and the
+       reductions whose vs1 lies in vs2. The sweep run of ``fp_random``
+       that found it (seed 306) is not a line of the list.
    * - V4
      - ``vfdiv.vv v8, v16, v24`` at e64 m8, then ``vfsqrt.v v4, v2`` with
        vl 0, then ``vadd.vv v6, v4, v4`` and ``vmul.vv v2, v4, v4`` at vl
