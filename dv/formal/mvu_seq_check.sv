@@ -20,6 +20,20 @@
 `define SEQ_CLAIM(name, guard, claim, clk, rst_n) `MVU_PROVE(name, guard, claim, clk, rst_n)
 `endif
 
+// The scoreboard and the dispatch buffer have a cover task each
+`ifdef FORMAL
+`ifdef SEQ_BUFFER_COVER
+`define SEQ_WITNESS(name, event, clk, rst_n)
+`define BUFFER_WITNESS(name, event, clk, rst_n) `MVU_WITNESS(name, event, clk, rst_n)
+`else
+`define SEQ_WITNESS(name, event, clk, rst_n) `MVU_WITNESS(name, event, clk, rst_n)
+`define BUFFER_WITNESS(name, event, clk, rst_n)
+`endif
+`else
+`define SEQ_WITNESS(name, event, clk, rst_n) `MVU_WITNESS(name, event, clk, rst_n)
+`define BUFFER_WITNESS(name, event, clk, rst_n) `MVU_WITNESS(name, event, clk, rst_n)
+`endif
+
 module mvu_seq_check
   import mvu_pkg::*;
 (
@@ -35,6 +49,10 @@ module mvu_seq_check
     input logic                     retire_valid_i,
     input logic        [SLOT_W-1:0] retire_slot_i,
     input flush_t                   flush_o,
+
+    input logic  [NUM_UNITS-1:0] unit_disp_valid_o,
+    input logic  [NUM_UNITS-1:0] unit_disp_ready_i,
+    input disp_t                 unit_disp_o,
 
     input logic    [NUM_RQ-1:0] rq_valid_i,
     input logic    [NUM_RQ-1:0] rq_ready_o,
@@ -64,7 +82,11 @@ module mvu_seq_check
     input logic [NUM_GROUPS-1:0] sb_unwritten_q [NUM_SLOTS],
     input logic [NUM_GROUPS-1:0] sb_reading_q   [NUM_SLOTS],
     input logic [NUM_GROUPS-1:0] sb_write_block_q[NUM_SLOTS],
-    input logic [NUM_GROUPS-1:0] sb_read_block_q[NUM_SLOTS]
+    input logic [NUM_GROUPS-1:0] sb_read_block_q[NUM_SLOTS],
+    input logic                  offer_valid_q,
+    input disp_t                 offer_q,
+    input logic                  skid_valid_q,
+    input disp_t                 skid_q
 );
 
   typedef logic [NUM_SLOTS-1:0] slot_mask_t;
@@ -190,6 +212,96 @@ module mvu_seq_check
     end
   end
 
+  // Uops accepted and not yet taken by their units, oldest first. Two is the
+  // buffer depth of the specification, so a third would be a lost uop.
+  localparam int unsigned OwedDepth = 2;
+
+  disp_t accepted;
+  disp_t owed_q[OwedDepth];
+  disp_t owed_d[OwedDepth];
+  logic [1:0] owed_count_q, owed_count_d;
+  logic [OwedDepth-1:0] owed_keep;
+  logic taken;
+  slot_mask_t taken_q, taken_d;
+
+  assign accepted.slot = disp_slot_o;
+  assign accepted.uop = disp_uop_i;
+  assign taken = (unit_disp_valid_o & unit_disp_ready_i) != '0;
+
+  always_comb begin
+    owed_keep[0] = owed_count_q > 2'd0 && !taken && !flushed[owed_q[0].slot];
+    owed_keep[1] = owed_count_q > 2'd1 && !flushed[owed_q[1].slot];
+    owed_count_d = 2'(owed_keep[0]) + 2'(owed_keep[1]) + 2'(disp_fire);
+    owed_d = owed_q;
+
+    case (owed_keep)
+      2'b11: ;
+      2'b01: owed_d[1] = accepted;
+      2'b10: begin
+        owed_d[0] = owed_q[1];
+        owed_d[1] = accepted;
+      end
+      default: owed_d[0] = accepted;
+    endcase
+
+    taken_d = taken_q & ~alloc;
+    if (taken) taken_d[unit_disp_o.slot] = 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_count_q <= '0;
+      for (int entry = 0; entry < OwedDepth; entry++) owed_q[entry] <= '0;
+      taken_q <= '0;
+    end else begin
+      owed_count_q <= owed_count_d;
+      owed_q <= owed_d;
+      taken_q <= taken_d;
+    end
+  end
+
+  // The head is offered to its own unit, except in the flush cycle and, for a
+  // memory uop, while a pre-pass fault is open
+  logic [NUM_UNITS-1:0] head_offer;
+
+  always_comb begin
+    head_offer = '0;
+    if (owed_count_q != '0 && !flush_o.valid &&
+        !(owed_q[0].uop.unit == UNIT_LSU && fault_open_q != '0)) begin
+      head_offer[owed_q[0].uop.unit] = 1'b1;
+    end
+  end
+
+  // Last cycle's offer, if it was refused
+  logic refused_q;
+  logic [NUM_UNITS-1:0] refused_unit_q;
+  disp_t refused_disp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refused_q <= 1'b0;
+      refused_unit_q <= '0;
+    end else begin
+      refused_q <= unit_disp_valid_o != '0 && !taken;
+      refused_unit_q <= unit_disp_valid_o;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    refused_disp_q <= unit_disp_o;
+  end
+
+  // A flush that left an owed uop in place
+  logic spared_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spared_q <= 1'b0;
+    end else begin
+      spared_q <= flush_o.valid && owed_keep != '0;
+    end
+  end
+
   // Hazards of each request against the model
   group_mask_t older_writes[NUM_RQ];
   group_mask_t older_reads[NUM_RQ];
@@ -265,11 +377,30 @@ module mvu_seq_check
   `SEQ_CLAIM(NoComputeBehindOpenPrepass, disp_fire && disp_uop_i.unit != UNIT_LSU, open == '0,
              clk_i, rst_ni)
 
+  // Dispatch to the units
+  `SEQ_CLAIM(AcceptedIntoRoom, disp_fire, owed_keep != 2'b11, clk_i, rst_ni)
+  `SEQ_CLAIM(HeadOfferedToItsUnit, 1'b1, unit_disp_valid_o == head_offer, clk_i, rst_ni)
+  `SEQ_CLAIM(OfferOfHead, unit_disp_valid_o != '0, unit_disp_o == owed_q[0], clk_i, rst_ni)
+  `SEQ_CLAIM(TakenOnce, taken, live_q[unit_disp_o.slot] && !taken_q[unit_disp_o.slot], clk_i,
+             rst_ni)
+  `SEQ_CLAIM(NoOfferInFlush, flush_o.valid, unit_disp_valid_o == '0, clk_i, rst_ni)
+  `SEQ_CLAIM(NoMemoryOfferBehindFault, unit_disp_valid_o[UNIT_LSU], fault_open_q == '0, clk_i,
+             rst_ni)
+  `SEQ_CLAIM(NoComputeOfferBehindOpenPrepass, unit_disp_valid_o != '0 && !unit_disp_valid_o[UNIT_LSU],
+             (age_q[unit_disp_o.slot] & open) == '0, clk_i, rst_ni)
+
+  // A refused offer stays until taken. It is withdrawn only in the flush
+  // cycle, or for a memory uop when a pre-pass fault opens.
+  `SEQ_CLAIM(RefusedOfferHeld,
+             refused_q && !flush_o.valid && !(refused_unit_q[UNIT_LSU] && fault_open_q != '0),
+             unit_disp_valid_o == refused_unit_q && unit_disp_o == refused_disp_q, clk_i, rst_ni)
+
   for (genvar wp = 0; wp < NUM_WP; wp++) begin : g_wp
     `MVU_ASSUME(WriteOfLiveSlot, wr_done_i[wp].valid, live_q[wr_done_i[wp].slot], clk_i, rst_ni)
     `MVU_ASSUME(CompleteLiveSlot, cpl_valid_i[wp],
                 live_q[cpl_i[wp].slot] && !unreported_q[cpl_i[wp].slot],
                 clk_i, rst_ni)
+    `MVU_ASSUME(CompleteTakenSlot, cpl_valid_i[wp], taken_q[cpl_i[wp].slot], clk_i, rst_ni)
   end
 
   `MVU_ASSUME(KnownUnit, disp_valid_i, 32'(disp_uop_i.unit) < NUM_UNITS, clk_i, rst_ni)
@@ -283,13 +414,20 @@ module mvu_seq_check
               !unreported_q[retire_slot_i], clk_i, rst_ni)
 
   // Reachable events, so the proofs are not vacuous
-  `MVU_WITNESS(ReadWaitsForOlderWrite, rq_valid_i[RQ_FMA] && read_hazard[RQ_FMA], clk_i, rst_ni)
-  `MVU_WITNESS(WaitingRequestApproved, presented_q[RQ_FMA] && vrf_rq_valid_o[RQ_FMA], clk_i, rst_ni)
-  `MVU_WITNESS(WriteWaitsForOlderRead, rq_valid_i[RQ_IALU] && write_hazard[RQ_IALU] &&
+  `SEQ_WITNESS(ReadWaitsForOlderWrite, rq_valid_i[RQ_FMA] && read_hazard[RQ_FMA], clk_i, rst_ni)
+  `SEQ_WITNESS(WaitingRequestApproved, presented_q[RQ_FMA] && vrf_rq_valid_o[RQ_FMA], clk_i, rst_ni)
+  `SEQ_WITNESS(WriteWaitsForOlderRead, rq_valid_i[RQ_IALU] && write_hazard[RQ_IALU] &&
                !read_hazard[RQ_IALU], clk_i, rst_ni)
-  `MVU_WITNESS(ComputeBehindClearedPrepass, disp_fire && disp_uop_i.unit != UNIT_LSU &&
+  `SEQ_WITNESS(ComputeBehindClearedPrepass, disp_fire && disp_uop_i.unit != UNIT_LSU &&
                (live_q & is_mem_q) != '0, clk_i, rst_ni)
-  `MVU_WITNESS(MemorySlotFlushed, flushed != '0, clk_i, rst_ni)
+  `SEQ_WITNESS(MemorySlotFlushed, flushed != '0, clk_i, rst_ni)
+  `BUFFER_WITNESS(BufferFull, owed_count_q == 2'd2, clk_i, rst_ni)
+  `BUFFER_WITNESS(TakeAndAcceptTogether, taken && disp_fire, clk_i, rst_ni)
+  `BUFFER_WITNESS(BufferedUopFlushed, flush_o.valid && owed_count_q != '0 && owed_keep == '0, clk_i,
+               rst_ni)
+  `BUFFER_WITNESS(SparedUopOfferedAgain, spared_q && unit_disp_valid_o != '0, clk_i, rst_ni)
+  `BUFFER_WITNESS(MemoryOfferHeldByFault, owed_count_q != '0 && owed_q[0].uop.unit == UNIT_LSU &&
+               fault_open_q != '0, clk_i, rst_ni)
 
   // Model and slot table agree
   slot_mask_t age_mismatch, mask_mismatch, fold_mismatch, compute_behind_open, unit_mismatch;
@@ -334,6 +472,7 @@ module mvu_seq_check
   `SEQ_INVARIANT(AnsweredAfterReport, 1'b1,
              (valid_q & mem_q & (complete_q | retired_q) & ~prepass_done_q) == '0, clk_i, rst_ni)
   `SEQ_INVARIANT(FaultReported, 1'b1, (valid_q & fault_q & ~prepass_done_q) == '0, clk_i, rst_ni)
+  `SEQ_INVARIANT(FaultsOnMemSlots, 1'b1, (valid_q & fault_q & ~mem_q) == '0, clk_i, rst_ni)
   `SEQ_INVARIANT(FaultsMatch, 1'b1, fault_open_q == (valid_q & mem_q & fault_q & ~killed_q), clk_i, rst_ni)
   `SEQ_INVARIANT(ReadyOfTable, disp_ready_o,
              !flush_o.valid && !(&valid_q) && (valid_q & fault_q & ~killed_q) == '0, clk_i, rst_ni)
@@ -342,5 +481,33 @@ module mvu_seq_check
   `SEQ_INVARIANT(FaultBeforeKill, 1'b1, (fault_open_q & seen_kill_q) == '0, clk_i, rst_ni)
   `SEQ_INVARIANT(KillsMatch, 1'b1, ((seen_kill_q ^ killed_q) & live_q) == '0, clk_i, rst_ni)
   `SEQ_INVARIANT(ComputeNotBehindOpen, 1'b1, compute_behind_open == '0, clk_i, rst_ni)
+
+  // Model and dispatch buffer agree
+  logic [OwedDepth-1:0] owed_mismatch;
+  logic [NUM_UNITS-1:0] entry_offer;
+
+  always_comb begin
+    for (int entry = 0; entry < OwedDepth; entry++) begin
+      owed_mismatch[entry] = owed_count_q > 2'(entry) &&
+          (!live_q[owed_q[entry].slot] || taken_q[owed_q[entry].slot] ||
+           unit_q[owed_q[entry].slot] != owed_q[entry].uop.unit);
+    end
+    entry_offer = '0;
+    if (offer_valid_q && !flush_o.valid &&
+        !(offer_q.uop.unit == UNIT_LSU && (valid_q & fault_q & ~killed_q) != '0)) begin
+      entry_offer[offer_q.uop.unit] = 1'b1;
+    end
+  end
+
+  `SEQ_INVARIANT(BufferCount, 1'b1,
+             owed_count_q == (skid_valid_q ? 2'd2 : 2'(offer_valid_q)) &&
+             (offer_valid_q || !skid_valid_q), clk_i, rst_ni)
+  `SEQ_INVARIANT(OfferMatches, offer_valid_q, offer_q == owed_q[0], clk_i, rst_ni)
+  `SEQ_INVARIANT(SkidMatches, skid_valid_q, skid_q == owed_q[1], clk_i, rst_ni)
+  `SEQ_INVARIANT(OfferOfEntry, 1'b1, unit_disp_valid_o == entry_offer, clk_i, rst_ni)
+  `SEQ_INVARIANT(ReadyHasRoom, disp_ready_o, !skid_valid_q, clk_i, rst_ni)
+  `SEQ_INVARIANT(OwedSlotsLive, 1'b1, owed_mismatch == '0, clk_i, rst_ni)
+  `SEQ_INVARIANT(OwedSlotsDiffer, owed_count_q == 2'd2, owed_q[0].slot != owed_q[1].slot, clk_i,
+             rst_ni)
 
 endmodule
