@@ -883,8 +883,8 @@ A row leaves it only when it does not build or its line is gone, and later
 draws only add rows. A unit joins ``ci_units`` in the landing where its own
 tests first pass.
 
-The table holds 55 mutants, each run against one line of the test list.
-Its numbers run to M65 with gaps, because M12, M17, M21, M23, M24, M26 to
+The table holds 56 mutants, each run against one line of the test list.
+Its numbers run to M66 with gaps, because M12, M17, M21, M23, M24, M26 to
 M29, M36 and M41 left it when their lines were gone. M42 survives its test
 and is waived, and M02 and M09 are proved equivalent (below). M65 is the
 only mutant that runs against a top-level test.
@@ -907,8 +907,8 @@ only mutant that runs against a top-level test.
      - M06
      - ``mvu_issue.sv``
    * - ``unit/seq random 1``
-     - M07, M08, M09
-     - ``mvu_seq_sb.sv``
+     - M07, M08, M09, M66
+     - ``mvu_seq_sb.sv``, ``mvu_seq.sv``
    * - ``unit/seq random_kill 1``
      - M10, M11
      - ``mvu_seq.sv``
@@ -1063,10 +1063,15 @@ last run on an earlier set of 16 tasks, in 430 seconds.
        read its destination group. A passed request stays passed until taken
        or flushed. No compute uop is dispatched and no compute request with
        a destination is passed while an older memory slot's pre-pass is
-       open or faulted. The model's invariants are proved first, and the
-       claims are then proved with those invariants assumed. The dispatch
-       buffer, which carries a uop from its new slot to its unit, is not
-       part of the proof and is checked by assertions in simulation.
+       open or faulted. Every accepted uop is offered to its own unit
+       with its slot and fields, in acceptance order, and taken exactly
+       once. A refused offer stays unchanged until it is taken. A kill
+       drops exactly the buffered uops of flushed slots, and the spared
+       ones are offered again after the flush cycle. Nothing is offered in
+       the flush cycle, no memory uop while a pre-pass fault is open and
+       no compute uop behind an open pre-pass. The model's invariants are
+       proved first (``state``), and the claims are then proved with those
+       invariants assumed (``claims``).
      - 4 slots and 16 groups, and the shipped 8 slots and 64 groups with
        ``FORMAL_FULL=1``
      - k-induction, 1
@@ -1154,6 +1159,27 @@ for four and a half minutes and step 7 of the store check for six without
 an answer. We think the cause is that the watched byte's lane and the
 rotation of each run are both free.
 
+The ``seq`` checker follows the dispatch buffer with a queue of the uops
+that have been accepted and not yet taken, oldest first. A uop joins the
+queue when ``mvu_issue`` hands it over and leaves it when its unit takes it,
+or in the flush cycle when its slot is in ``flush_o``. The queue holds two
+uops, as the buffer does, and a uop accepted into a full queue fails
+``AcceptedIntoRoom``, because it would be lost. The head must be offered to
+its own unit with its own slot and fields in every cycle except the flush
+cycle and, for a memory uop, the cycles with an open pre-pass fault. A
+dropped uop therefore leaves the head unoffered, and a duplicated one is
+offered again after it has left the queue, which ``OfferOfHead`` and
+``TakenOnce`` refuse. The invariants tie the queue to the offer and skid
+registers of ``mvu_seq``, while the claims name only its ports and the
+model. The ``cover_buffer`` task reaches a full buffer, a take and an accept
+in one cycle, a buffered uop flushed, a spared one offered again after its
+flush and a memory uop held by an open fault, all by step 4. Mutant M66
+drops the uop that arrives while the offer is refused. On a copy with M66
+the induction of ``seq:state`` fails on ``BufferCount``, and a bounded run
+of that task to depth 8 fails it at step 4. The mutant runner runs tests
+only, and in ``unit/seq random 1`` the same checker, bound into the
+testbench, stops M66 at ``BufferCount``.
+
 The arbiters grant the oldest slot first, with a yielding requester behind
 every other and the lower requester index on a tie. We prove two bounds. The
 absolute one covers the oldest bid of a bank, taken by slot age alone. It is
@@ -1174,8 +1200,9 @@ collector takes for a whole request is not proved.
 The assumptions are the block's interface rules, among them: pushes into the
 retire table only into room and never in the kill cycle, each slot in at
 most one table entry, operand requests only from live slots of the
-requester's own unit and held until taken, reports only for live slots, and
-slot ages that form a strict order. Writes of the memory units are not gated
+requester's own unit and held until taken, reports only for live slots,
+completions only of uops their unit has taken, and slot ages that form a
+strict order. Writes of the memory units are not gated
 by ``mvu_seq``, so the pre-pass rule for loads is left to ``mvu_lsu_data``
 and the top-level checks. The read-side proof assumes that the R channel
 returns beats only of bursts it was sent, with ``last`` on the final beat,

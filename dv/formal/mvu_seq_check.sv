@@ -1,8 +1,9 @@
-// Scoreboard and pre-pass rules of mvu_seq against a slot model kept from
-// its ports. The model follows the specification's terms: the groups a slot
-// may still write or has still to read, its age among the slots and whether
-// its pre-pass is still open. The proofs need the model tied to the slot
-// table, so the invariants at the end name registers of mvu_seq.
+// Scoreboard, pre-pass and dispatch rules of mvu_seq against a slot model
+// kept from its ports. The model follows the specification's terms: the
+// groups a slot may still write or has still to read, its age among the
+// slots, whether its pre-pass is still open and the uops still owed to their
+// units. The proofs need the model tied to the slot table and the dispatch
+// buffer, so the invariants at the end name registers of mvu_seq.
 `include "mvu_formal.svh"
 
 // One proof shows the invariants at the end. The other takes them as given
@@ -386,7 +387,8 @@ module mvu_seq_check
   `SEQ_CLAIM(NoOfferInFlush, flush_o.valid, unit_disp_valid_o == '0, clk_i, rst_ni)
   `SEQ_CLAIM(NoMemoryOfferBehindFault, unit_disp_valid_o[UNIT_LSU], fault_open_q == '0, clk_i,
              rst_ni)
-  `SEQ_CLAIM(NoComputeOfferBehindOpenPrepass, unit_disp_valid_o != '0 && !unit_disp_valid_o[UNIT_LSU],
+  `SEQ_CLAIM(NoComputeOfferBehindOpenPrepass,
+             unit_disp_valid_o != '0 && !unit_disp_valid_o[UNIT_LSU],
              (age_q[unit_disp_o.slot] & open) == '0, clk_i, rst_ni)
 
   // A refused offer stays until taken. It is withdrawn only in the flush
@@ -423,11 +425,11 @@ module mvu_seq_check
   `SEQ_WITNESS(MemorySlotFlushed, flushed != '0, clk_i, rst_ni)
   `BUFFER_WITNESS(BufferFull, owed_count_q == 2'd2, clk_i, rst_ni)
   `BUFFER_WITNESS(TakeAndAcceptTogether, taken && disp_fire, clk_i, rst_ni)
-  `BUFFER_WITNESS(BufferedUopFlushed, flush_o.valid && owed_count_q != '0 && owed_keep == '0, clk_i,
-               rst_ni)
+  `BUFFER_WITNESS(BufferedUopFlushed, flush_o.valid && owed_count_q != '0 && owed_keep == '0,
+                  clk_i, rst_ni)
   `BUFFER_WITNESS(SparedUopOfferedAgain, spared_q && unit_disp_valid_o != '0, clk_i, rst_ni)
   `BUFFER_WITNESS(MemoryOfferHeldByFault, owed_count_q != '0 && owed_q[0].uop.unit == UNIT_LSU &&
-               fault_open_q != '0, clk_i, rst_ni)
+                  fault_open_q != '0, clk_i, rst_ni)
 
   // Model and slot table agree
   slot_mask_t age_mismatch, mask_mismatch, fold_mismatch, compute_behind_open, unit_mismatch;

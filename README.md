@@ -76,7 +76,7 @@ installs the packages (rumur and device-tree-compiler as well) and runs
 | `make elab` | Yosys reads the whole design as synthesis does and fails on a latch, a combinational loop, an undriven bit or a multiply driven net, also after the coarse passes and on the flattened design |
 | `make test` | every line of `dv/tests.list`; prints `N passed, N failed` |
 | `make coverage` | `make test` built with line, branch and user coverage; fails below 90% lines or branches per unit or for the block, on an unreached cover point or on a failing test (exclusions in `dv/coverage_exclude.txt`) |
-| `make formal` | SymbiYosys proofs of the FIFO, the retire table, the sequencer's scoreboard and pre-pass rule, the register file's arbiters, the load path's read ids and reorder buffer, the drain of loaded data into register writes and the store side; `FORMAL_FULL=1` adds the sequencer at full size and the load drain's segment tasks |
+| `make formal` | SymbiYosys proofs of the FIFO, the retire table, the sequencer's scoreboard, pre-pass rule and dispatch buffer, the register file's arbiters, the load path's read ids and reorder buffer, the drain of loaded data into register writes and the store side; `FORMAL_FULL=1` adds the sequencer at full size and the load drain's segment tasks |
 | `make mutants` | planted faults of the units in `dv/mutants/ci_units` against their tests |
 | `make fpvec` | the FP acceptance run through the FMA, FP divide and reduction adder testbenches, `FPVEC_COUNT` sets per operation, format and rounding mode (one million by default), outside CI |
 | `make long` | each random top-level test once for `LONG_CYCLES` cycles (200,000 by default), outside CI |
@@ -202,8 +202,6 @@ the longer story where there is one.
 - The top-level `kill_i` now reaches the move-report registers of
   `mvu_lsu_data` through a few gates, so that input no longer has a whole
   cycle inside the block.
-- The dispatch buffer of `mvu_seq` is checked by simulation assertions only,
-  because the sequencer proof does not model it.
 - `make synth` of the whole design misses 400 MHz by 186 ps (44 failing
   endpoints, all in the mask engine of `mvu_perm`, from its beat-slot head
   through `mvu_perm_mask_step` into its write registers), because the path
