@@ -1029,10 +1029,12 @@ segment tasks of ``lsu_load``), fails. Tasks at the shipped
 size of a block that is proved smaller by default take several minutes each,
 so they run only with ``make formal FORMAL_FULL=1`` and are listed as skipped
 otherwise. On two cores of a machine loaded well past its core count,
-``make formal`` took 483 seconds for its 18 tasks, of which the bounded
-memory checks ``lsu_load:bmc`` and ``lsu_store:bmc`` took 208 and 276
-seconds and their cover tasks 118 and 26. ``make formal FORMAL_FULL=1`` was
-last run on an earlier set of 16 tasks, in 430 seconds.
+``make formal`` took 489 seconds for its 19 tasks, of which the bounded
+memory checks ``lsu_load:bmc`` and ``lsu_store:bmc`` took 316 and 352
+seconds and their cover tasks 65 and 18. The four ``seq`` tasks took 8 to 14
+seconds each. ``make formal FORMAL_FULL=1`` took 1,111 seconds for its 23
+tasks, as long as ``lsu_load:bmc_seg_full`` alone, and the full-size
+``seq:state_full`` and ``seq:claims_full`` took 120 and 167 seconds.
 
 .. list-table::
    :header-rows: 1
@@ -1167,11 +1169,13 @@ uops, as the buffer does, and a uop accepted into a full queue fails
 ``AcceptedIntoRoom``, because it would be lost. The head must be offered to
 its own unit with its own slot and fields in every cycle except the flush
 cycle and, for a memory uop, the cycles with an open pre-pass fault. A
-dropped uop therefore leaves the head unoffered, and a duplicated one is
-offered again after it has left the queue, which ``OfferOfHead`` and
-``TakenOnce`` refuse. The invariants tie the queue to the offer and skid
-registers of ``mvu_seq``, while the claims name only its ports and the
-model. The ``cover_buffer`` task reaches a full buffer, a take and an accept
+dropped uop stays in the queue, so its head is then not offered or is
+offered with another payload. A duplicated uop is offered again after it
+has left the queue, which ``OfferOfHead`` and ``TakenOnce`` refuse. The
+harness lets a unit complete only a uop it has taken, because otherwise a
+slot could be freed and given to a new uop while its old one still waits
+in the buffer. The invariants tie the queue to the offer and skid registers
+of ``mvu_seq``, while the claims name only its ports and the model. The ``cover_buffer`` task reaches a full buffer, a take and an accept
 in one cycle, a buffered uop flushed, a spared one offered again after its
 flush and a memory uop held by an open fault, all by step 4. Mutant M66
 drops the uop that arrives while the offer is refused. On a copy with M66

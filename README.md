@@ -114,7 +114,7 @@ are scheduled (section "Results in detail") and how CI samples the FP vectors
 | FP divide unit acceptance run, one million sets per operation, format and rounding mode | no mismatch, at least 30% special | 0 mismatches in 258,000,000 sets over 258 combinations, 36.0% special (at least 35.0% in each) | `make fpvec` with `FPVEC_BENCHES=fdiv` |
 | line and branch coverage of the RTL over the test list, counted from the end of each run's first reset | 90% per unit and for the block | block 94.7% lines, 99.4% branches; `mvu_vrf` 75.1% lines and `mvu_seq` 85.7% lines miss the target (see known issues), lowest branches `mvu_vrf` 95.1% | `make coverage` |
 | cover points (cover properties and covergroup bins), counted from the end of each run's first reset | every point reached | 63 of 63 properties, 218 of 218 bins | `make coverage` |
-| formal proofs | every task proved | 18 of 18 (4 more tasks run only with `FORMAL_FULL=1`) | `make formal` |
+| formal proofs | every task proved | 19 of 19 (4 more tasks run only with `FORMAL_FULL=1`) | `make formal` |
 | protocol models on the registered kill, commit and pre-pass rules | no counterexample | none (message model 106,674 states, memory-path model 57,303 states); each of the six decision variants gives its expected counterexample | `make model` |
 | mutants M02 and M09, equivalence with the design | proved equivalent or killed | both proved equivalent on this RTL (995 and 33 partitions) | `dv/mutants/proofs/prove.sh` |
 | top-level testbench speed | none | 20,936 cycles in 5.9 s of CPU (about 3,500 cycles per CPU-second, on a machine shared with other runs) | `make test` (`top/top random 1`) |
