@@ -76,7 +76,7 @@ installs the packages (rumur and device-tree-compiler as well) and runs
 | `make elab` | Yosys reads the whole design as synthesis does and fails on a latch, a combinational loop, an undriven bit or a multiply driven net, also after the coarse passes and on the flattened design |
 | `make test` | every line of `dv/tests.list`; prints `N passed, N failed` |
 | `make coverage` | `make test` built with line, branch and user coverage; fails below 90% lines or branches per unit or for the block, on an unreached cover point or on a failing test (exclusions in `dv/coverage_exclude.txt`) |
-| `make formal` | SymbiYosys proofs of the FIFO, the retire table, the sequencer's scoreboard and pre-pass rule, the register file's arbiters, the load path's read ids and reorder buffer, the drain of loaded data into register writes and the store side; `FORMAL_FULL=1` adds the sequencer at full size and the load drain's segment tasks |
+| `make formal` | SymbiYosys proofs of the FIFO, the retire table, the sequencer's scoreboard, pre-pass rule and dispatch buffer, the register file's arbiters, the load path's read ids and reorder buffer, the drain of loaded data into register writes and the store side; `FORMAL_FULL=1` adds the sequencer at full size and the load drain's segment tasks |
 | `make mutants` | planted faults of the units in `dv/mutants/ci_units` against their tests |
 | `make fpvec` | the FP acceptance run through the FMA, FP divide and reduction adder testbenches, `FPVEC_COUNT` sets per operation, format and rounding mode (one million by default), outside CI |
 | `make long` | each random top-level test once for `LONG_CYCLES` cycles (200,000 by default), outside CI |
@@ -114,7 +114,7 @@ are scheduled (section "Results in detail") and how CI samples the FP vectors
 | FP divide unit acceptance run, one million sets per operation, format and rounding mode | no mismatch, at least 30% special | 0 mismatches in 258,000,000 sets over 258 combinations, 36.0% special (at least 35.0% in each) | `make fpvec` with `FPVEC_BENCHES=fdiv` |
 | line and branch coverage of the RTL over the test list, counted from the end of each run's first reset | 90% per unit and for the block | block 94.7% lines, 99.4% branches; `mvu_vrf` 75.1% lines and `mvu_seq` 85.7% lines miss the target (see known issues), lowest branches `mvu_vrf` 95.1% | `make coverage` |
 | cover points (cover properties and covergroup bins), counted from the end of each run's first reset | every point reached | 63 of 63 properties, 218 of 218 bins | `make coverage` |
-| formal proofs | every task proved | 18 of 18 (4 more tasks run only with `FORMAL_FULL=1`) | `make formal` |
+| formal proofs | every task proved | 19 of 19 (4 more tasks run only with `FORMAL_FULL=1`) | `make formal` |
 | protocol models on the registered kill, commit and pre-pass rules | no counterexample | none (message model 106,674 states, memory-path model 57,303 states); each of the six decision variants gives its expected counterexample | `make model` |
 | mutants M02 and M09, equivalence with the design | proved equivalent or killed | both proved equivalent on this RTL (995 and 33 partitions) | `dv/mutants/proofs/prove.sh` |
 | top-level testbench speed | none | 20,936 cycles in 5.9 s of CPU (about 3,500 cycles per CPU-second, on a machine shared with other runs) | `make test` (`top/top random 1`) |
@@ -202,8 +202,6 @@ the longer story where there is one.
 - The top-level `kill_i` now reaches the move-report registers of
   `mvu_lsu_data` through a few gates, so that input no longer has a whole
   cycle inside the block.
-- The dispatch buffer of `mvu_seq` is checked by simulation assertions only,
-  because the sequencer proof does not model it.
 - `make synth` of the whole design misses 400 MHz by 186 ps (44 failing
   endpoints, all in the mask engine of `mvu_perm`, from its beat-slot head
   through `mvu_perm_mask_step` into its write registers), because the path
