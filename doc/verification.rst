@@ -959,11 +959,11 @@ A row leaves it only when it does not build or its line is gone, and later
 draws only add rows. A unit joins ``ci_units`` in the landing where its own
 tests first pass.
 
-The table holds 56 mutants, each run against one line of the test list.
-Its numbers run to M66 with gaps, because M12, M17, M21, M23, M24, M26 to
+The table holds 58 mutants, each run against one line of the test list.
+Its numbers run to M68 with gaps, because M12, M17, M21, M23, M24, M26 to
 M29, M36 and M41 left it when their lines were gone. M42 survives its test
-and is waived, and M02 and M09 are proved equivalent (below). M65 is the
-only mutant that runs against a top-level test.
+and is waived, and M02 and M09 are proved equivalent (below). M65 and M67
+are the only mutants that run against top-level tests.
 
 .. list-table::
    :header-rows: 1
@@ -973,7 +973,7 @@ only mutant that runs against a top-level test.
      - Mutants
      - Files
    * - ``unit/issue decode 1``
-     - M01, M02, M03, M04
+     - M01, M02, M03, M04, M68
      - ``mvu_issue_decode.sv``, ``mvu_issue_optable.sv``,
        ``mvu_issue_resolve.sv``
    * - ``unit/issue trap_hold 2``
@@ -1045,6 +1045,9 @@ only mutant that runs against a top-level test.
    * - ``top/top random_fault 3``
      - M65
      - ``mvu_lsu_addr.sv``
+   * - ``top/top war_wide 1``
+     - M67
+     - ``mvu_issue_resolve.sv``
 
 Equivalence proofs
 ------------------
