@@ -2048,20 +2048,23 @@ cost it about 6 % of its own throughput in ``unit/perm compress 1`` and
 Whole-design synthesis
 ----------------------
 
-``make synth`` of the whole of ``mvu_top`` was run on the RTL at the start of
-this build, that is the previous build's with all its unit-boundary
-registers and before the in-order completion of empty instructions. It gives
-816,414 cells, and it does not meet 400 MHz. The worst setup slack at the
-slow corner is -186 ps, and 44 of 74,386 endpoints fail, all inside the mask
-engine of ``mvu_perm``. They run from the head pointer of its beat slots
-through the step logic (``mvu_perm_mask_step``) into the write payload, the
-edge and the run count registers (-186, -177, -174 and -17 ps). The same
-engine meets the clock in ``make synth-mvu_perm`` with +85 ps, so the gap
-is the difference between the two runs' mapping of the same RTL, and the
-path must be shortened in the RTL. Every other unit meets the clock, the
-least by ``mvu_ialu`` (+193 ps, inside the unit), and the ports by +1,257 ps.
-Paths between units meet it by +495 ps or more (``mvu_fma`` into an operand
-collector of ``mvu_vrf``).
+``make synth`` of the whole of ``mvu_top`` meets 400 MHz. It was run on the
+RTL with the beat-field register of the mask engine (below) and the v0 hold
+of V2, before the read hold of V3 and the empty-body release of V4, which
+add a few gates to ``mvu_issue`` and ``mvu_seq``. It gives 817,042 cells, and
+the worst setup slack at the slow corner is +223 ps, with no failing endpoint
+of 74,828. The least slack is inside ``mvu_ialu``, on the fanout of a step
+register into the lane results, and then in the mask engine of ``mvu_perm``
+(+255 ps). Paths between units meet it by +337 ps or more (``mvu_imul`` into
+an operand collector of ``mvu_vrf``), and the ports by +1,208 ps.
+
+The run at the start of this build missed the clock by 186 ps in that mask
+engine. Its paths ran from the head pointer of the beat-slot queue through a
+read of the instruction table into the step logic
+(``mvu_perm_mask_step``) and its write registers. The engine now queues the
+fields a beat needs (op, SEW, vm and vd) behind a head register when its step
+is issued, so the step logic starts from a register. ``make synth-mvu_perm``
+went from +85 ps to +511 ps with it.
 
 .. list-table::
    :header-rows: 1
@@ -2071,34 +2074,34 @@ collector of ``mvu_vrf``).
      - Cells
      - Worst setup slack
    * - ``mvu_fma``
-     - 153,939
-     - +596 ps
+     - 154,441
+     - +618 ps
    * - ``mvu_imul``
-     - 130,297
-     - +743 ps
-   * - ``mvu_vrf``
-     - 106,854
-     - +495 ps
+     - 130,624
+     - +721 ps
    * - ``mvu_fdiv``
-     - 106,731
+     - 107,861
      - +560 ps
+   * - ``mvu_vrf``
+     - 106,576
+     - +337 ps
    * - ``mvu_perm``
-     - 75,096
-     - -186 ps
+     - 76,157
+     - +255 ps
    * - ``mvu_lsu_data``
-     - 66,571
-     - +416 ps
+     - 65,629
+     - +273 ps
    * - ``mvu_seq``
-     - 53,960
-     - +903 ps
+     - 53,351
+     - +896 ps
    * - ``mvu_ialu``
-     - 49,990
-     - +193 ps
+     - 49,460
+     - +223 ps
    * - ``mvu_lsu_addr``
-     - 40,010
+     - 39,844
      - +367 ps
    * - ``mvu_issue``
-     - 32,965
+     - 33,098
      - +643 ps
    * - top level
      - 1
@@ -2113,25 +2116,25 @@ The largest parts in that run are these.
    * - Part
      - Cells
    * - lanes of ``mvu_fma``
-     - 144,203
+     - 144,217
    * - lanes of ``mvu_fdiv``
-     - 93,869
+     - 94,373
    * - lanes of ``mvu_imul``, and its divider
-     - 92,714 and 17,676
+     - 92,715 and 17,676
    * - operand collectors of ``mvu_vrf``
-     - 83,068
+     - 82,992
    * - scoreboard of ``mvu_seq``
-     - 38,888
+     - 38,279
    * - lanes of ``mvu_ialu``
-     - 35,868
+     - 34,976
    * - load and store sides of ``mvu_lsu_data``
-     - 33,832 and 30,731
+     - 33,976 and 29,645
    * - walker of ``mvu_lsu_addr``
      - 18,897
    * - retire table of ``mvu_issue``
-     - 15,301
+     - 15,434
    * - the three engines of ``mvu_perm``
-     - 24,990, 24,580 and 17,759
+     - 25,104, 24,593 and 18,693
 
 The netlist tests (see `Netlist tests`_) were not run on this netlist.
 

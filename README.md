@@ -134,17 +134,22 @@ redesigned.
 
 | unit | cells | budget | worst setup slack |
 |---|---|---|---|
-| `mvu_issue` | 33,239 | 35,000 | +646 ps |
-| `mvu_seq` | 53,982 | 55,000 | +934 ps |
+| `mvu_issue` | 33,462 | 35,000 | +644 ps |
+| `mvu_seq` | 54,687 | 55,000 | +1,302 ps |
 | `mvu_vrf` | 106,599 | 100,000 | +486 ps |
-| `mvu_ialu` | 49,543 | 50,000 | +349 ps |
-| `mvu_imul` | 131,101 | 135,000 | +711 ps |
-| `mvu_fma` | 152,414 | 155,000 | +626 ps |
-| `mvu_fdiv` | 107,215 | 105,000 | +664 ps |
-| `mvu_perm` | 75,029 | 70,000 | +85 ps |
+| `mvu_ialu` | 49,538 | 50,000 | +229 ps |
+| `mvu_imul` | 131,304 | 135,000 | +716 ps |
+| `mvu_fma` | 152,980 | 155,000 | +633 ps |
+| `mvu_fdiv` | 106,357 | 105,000 | +513 ps |
+| `mvu_perm` | 75,409 | 70,000 | +511 ps |
 | `mvu_lsu_addr` | 40,438 | 40,000 | +420 ps |
-| `mvu_lsu_data` | 65,660 | 65,000 | +331 ps |
-| `mvu_top`, whole, `make synth` at this build's start | 816,414 | about 800,000 | -186 ps (44 endpoints in `mvu_perm`) |
+| `mvu_lsu_data` | 68,312 | 65,000 | +377 ps |
+| `mvu_top`, whole, `make synth` | 817,042 | about 800,000 | +223 ps (no failing endpoint) |
+
+The whole-design run was made on this build's RTL before the read hold of
+design-review row V3 and the empty-body release of V4, which add a few gates
+to `mvu_issue` and `mvu_seq` (verification plan, section "Whole-design
+synthesis"). Paths between units meet the clock by +337 ps or more.
 
 ### Layout
 
@@ -176,11 +181,6 @@ that fail on the current design stay in the suite and are listed in
 `dv/known_failures.txt`. The verification plan (section "Known issues") tells
 the longer story where there is one.
 
-- Data corruption: a masked instruction that also reads v0 as a source
-  releases v0 group 0 for WAR at that read, so a younger write of v0 reaches
-  the mask of its later steps (`top/top war_v0 1`, also `random 104` and
-  `random_units_fault 116`), because the units send `last` on the source
-  read while the mask still needs the group. The fix is not in this build.
 - Unit-stride segment accesses move about one byte per cycle at EEW 8, because
   the field buffers take and give one field element per cycle.
 - `bus_err_addr_o` comes straight from a register-file macro's output in the
@@ -192,9 +192,8 @@ the longer story where there is one.
 - Five units are past their cell budget, all within a tenth of it (area
   table). Part of the excess of `mvu_vrf` is buffers on operand fields that
   are constant zero, which the unit's ports force on it.
-- `mvu_perm` has the least slack of any unit (area table, on the mask engine's
-  table lookup) and lost about 6% of its throughput in `unit/perm compress 1`
-  and `scalar 1` to the registers on its ports.
+- `mvu_perm` lost about 6% of its throughput in `unit/perm compress 1` and
+  `scalar 1` to the registers on its ports.
 - Four channels between units (`wr_done`, `vrf_rq_valid`, `rq_ready` and
   `wr_ready`) keep logic on both sides of the boundary, because a register
   there costs a cycle of chaining or more cells than the unit's limit
@@ -202,11 +201,6 @@ the longer story where there is one.
 - The top-level `kill_i` now reaches the move-report registers of
   `mvu_lsu_data` through a few gates, so that input no longer has a whole
   cycle inside the block.
-- `make synth` of the whole design misses 400 MHz by 186 ps (44 failing
-  endpoints, all in the mask engine of `mvu_perm`, from its beat-slot head
-  through `mvu_perm_mask_step` into its write registers), because the path
-  that meets the clock with +85 ps when the unit is synthesized alone is
-  mapped deeper in the whole design. The RTL fix is not made yet.
 - `make pnr` has completed three units of twelve (layout table), because a
   unit takes two to three hours with two threads on a shared machine, and
   `mvu_perm_move` was stopped in detailed routing when the machine ran out
@@ -241,8 +235,11 @@ the longer story where there is one.
   exclusion rule for them is not written yet.
 - Chaining from the ALU to a store at LMUL 8 is at its 3-cycle target with no
   margin, because of the store's own start-up in the memory units.
-- `random_units_fault 123` and `random 201` at 200,000 cycles fail on new
-  seeds and are not yet reduced, so they may show further faults.
+- An instruction whose two sources share a register group at different
+  widths (`vfwadd.w.vv v16, v4, v4`, or a reduction whose vs1 lies in vs2)
+  keeps all its reads until it completes, so a younger writer of any of its
+  source registers waits for its completion instead of its last read
+  (design-review row V3).
 - `top/top mem_reset 1` passes, but its reset points follow the observed TLB
   and bus handshakes of one access, so a timing change elsewhere can move them
   off the state the test means to reach.
