@@ -18,6 +18,19 @@ TARGET = 90.0
 EXCLUDE_FILE = Path("dv/coverage_exclude.txt")
 RESET_HOOK = "dv/tb_coverage_reset.sv"
 
+# Verilator's block splitting moves the line counters of an always block
+# whose statements are independent into a block of their own. That block
+# reads no signal, so Verilator runs it once at time 0 as an initial block,
+# and the reset clear drops its counts although the block runs every cycle.
+# We build with -fno-split to keep every block whole.
+BUILD_OPTIONS = "--coverage-line --coverage-user -fno-split +define+MVU_COVERAGE"
+
+# Phases of Verilator's evaluation loop, named by the suffix of their
+# functions in the generated C++
+FIRST_PHASES = ("___eval_static", "___eval_initial", "___eval_stl")
+CYCLE_PHASES = ("___eval_ico", "___eval_act", "___eval_inact", "___eval_nba", "___eval_obs",
+                "___eval_react", "___eval_postponed", "___eval_sample")
+
 
 def unit_of(path):
     stem = Path(path).stem
@@ -301,6 +314,127 @@ def check_reset_start(data):
     return failed
 
 
+def read_cpp(folder):
+    # The points and increments of every coverage counter in the generated
+    # C++ of a bench, with the calls between its functions. A counter is
+    # either the bench's own (vlSymsp) or one of a module class (vlSelf).
+    counters = defaultdict(list)
+    increments = defaultdict(set)
+    calls = defaultdict(set)
+    coroutines = set()
+    unparsed = 0
+    insert = re.compile(r'__vlCoverInsert\((vlSelf|vlSymsp)->__Vcoverage \+ (\d+), \w+, \w+, '
+                        r'"([^"]*)", (\d+), (\d+), "[^"]*", "v_(\w+)/[^"]*", "([^"]*)", "([^"]*)"')
+    increment = re.compile(r"\b(vlSelf|vlSymsp)->__Vcoverage\[(\d+)\]")
+    for cpp in sorted(folder.glob("*.cpp")):
+        function, owner = "", ""
+        with cpp.open(errors="replace") as source:
+            for text in source:
+                if not text[:1].isspace() and text.rstrip().endswith("{") and "(" in text:
+                    function = re.search(r"([\w:~]+)\(", text).group(1)
+                    match = re.search(r"\((\w+)\* (?:__restrict )?vlSelf\b", text)
+                    owner = match.group(1) if match else ""
+                    calls.setdefault(function, set())
+                    if "VlCoroutine " in text.split("(")[0]:
+                        coroutines.add(function)
+                    continue
+                if text.startswith("}"):
+                    function, owner = "", ""
+                    continue
+                if "__Vcoverage" in text:
+                    match = insert.search(text)
+                    if match:
+                        key = (owner if match.group(1) == "vlSelf" else "", int(match.group(2)))
+                        counters[key].append({
+                            "file": match.group(3), "line": int(match.group(4)),
+                            "column": int(match.group(5)), "type": match.group(6),
+                            "kind": match.group(7), "lines": line_set(match.group(8)), "count": 0})
+                        continue
+                    matches = list(increment.finditer(text))
+                    unparsed += "__vlCoverInsert(" in text or text.count("__Vcoverage[") != len(matches)
+                    for match in matches:
+                        key = (owner if match.group(1) == "vlSelf" else "", int(match.group(2)))
+                        increments[key].add(function)
+                if function and "(" in text:
+                    calls[function].update(re.findall(r"\b(\w+)\(", text))
+    return counters, increments, calls, coroutines, unparsed
+
+
+def reached_from(roots, calls):
+    found = set(roots)
+    pending = list(roots)
+    while pending:
+        for callee in calls.get(pending.pop(), ()):
+            if callee in calls and callee not in found:
+                found.add(callee)
+                pending.append(callee)
+    return found
+
+
+def first_phase_points(folder):
+    # Points whose counters are incremented only in code that runs before
+    # the first cycle, in the static, initial and settle phases and what
+    # they call, and points with an increment in a function that no phase
+    # calls. A coroutine started before the first cycle resumes in later
+    # ones, so it counts as cycle code.
+    counters, increments, calls, coroutines, unparsed = read_cpp(folder)
+    cycle = reached_from([name for name in calls if name.endswith(CYCLE_PHASES)] + sorted(coroutines),
+                         calls)
+    first = reached_from([name for name in calls if name.endswith(FIRST_PHASES)], calls) - cycle
+    points = {}
+    phases = defaultdict(set)
+    for key, functions in increments.items():
+        for point in counters.get(key, ()):
+            name = (point["file"], point["line"], point["column"], point["type"], point["kind"])
+            points[name] = point
+            phases[name].update("cycle" if function in cycle else "first" if function in first
+                                else "none" for function in functions)
+    first_only = [points[name] for name in points if phases[name] == {"first"}]
+    unplaced = [points[name] for name in points if "none" in phases[name]]
+    return first_only, unplaced, unparsed
+
+
+def counted(points, exclusions):
+    # Points of the RTL that no exclusion takes, without touching the
+    # exclusions' own tallies
+    rtl = [point for point in points if re.fullmatch(r"rtl/[^/]+\.sv", point["file"])]
+    apply_exclusions(rtl, [dict(exclusion, used=0, reached=0) for exclusion in exclusions])
+    return [point for point in rtl if not point.get("excluded")]
+
+
+def check_first_phase(cov, exclusions):
+    # A point counted only before the first cycle reads 0 after the reset
+    # clear whether or not its code runs later, so the figures cannot judge
+    # it. We read the C++ of every bench of the run, and such a point of the
+    # RTL that no exclusion takes fails the run, as does an increment that
+    # cannot be placed or a counter line that cannot be read.
+    runs = cov / "coverage.list"
+    if not runs.exists():
+        return [f"{runs} is missing, so the generated code cannot be checked"]
+    failed = []
+    benches = sorted({text.split()[0] for text in runs.read_text().splitlines() if text.strip()})
+    total = 0
+    for bench in benches:
+        folder = cov / "tests" / bench.rsplit("/", 1)[-1]
+        if not list(folder.glob("*.cpp")):
+            failed.append(f"{bench}: no generated C++ to check in {folder}")
+            continue
+        first_only, unplaced, unparsed = first_phase_points(folder)
+        first_only, unplaced = counted(first_only, exclusions), counted(unplaced, exclusions)
+        total += len(first_only)
+        for point in sorted(first_only, key=lambda point: (point["file"], point["line"], point["column"])):
+            print(f"  counted only at time 0 in {bench}: {point['file']}:{point['line']} "
+                  f"{point['type']} {point['kind']}")
+        if first_only:
+            failed.append(f"{bench}: {len(first_only)} points counted only at time 0")
+        if unplaced:
+            failed.append(f"{bench}: {len(unplaced)} points incremented in code that no phase calls")
+        if unparsed:
+            failed.append(f"{bench}: {unparsed} lines of coverage counters in its C++ not understood")
+    print(f"points counted only at time 0: {total}, over the C++ of {len(benches)} benches")
+    return failed
+
+
 def run_tests(test_list, build, cov):
     # The runner takes no extra Verilator options, so a wrapper placed first
     # on its PATH adds the coverage options to every bench it builds. The
@@ -314,8 +448,7 @@ def run_tests(test_list, build, cov):
     config.write_text("\n".join(['`verilator_config', 'coverage_off -file "dv/*"',
                                  'coverage_off -file "syn/*"'] + build_exclusions()) + "\n")
     wrapper = cov / "bin" / "verilator"
-    wrapper.write_text(f'#!/bin/sh\nexec {real} --coverage-line --coverage-user '
-                       f'+define+MVU_COVERAGE {config} "$@"\n')
+    wrapper.write_text(f'#!/bin/sh\nexec {real} {BUILD_OPTIONS} {config} "$@"\n')
     wrapper.chmod(0o755)
 
     # Each run writes its own data file
@@ -391,7 +524,9 @@ def main():
     print(f"{len(data)} data files, annotated sources in {cov / 'annotated'}")
 
     failed += check_reset_start(data)
-    found, present = report(read_points(merged), read_exclusions())
+    exclusions = read_exclusions()
+    failed += check_first_phase(cov, exclusions)
+    found, present = report(read_points(merged), exclusions)
     failed += found
 
     # A miss listed in the known failures as "coverage <point>" (or
