@@ -970,12 +970,12 @@ Coverage
 tests of ``dv/tests.list`` and checks that every cover point was reached.
 It generates the same FP samples and Spike logs as ``make test`` and then
 runs ``dv/coverage.py``, which hands the list to the test runner with
-Verilator's ``--coverage-line`` and ``--coverage-user`` added to every bench
-build. Each test run writes its own data file. The runner gives the same
-verdicts as in ``make test``, known failures included, so CI runs
-``make coverage`` in place of ``make test`` and the list runs once.
-``make check`` starts the mutants after it even when a coverage figure is
-missed, and fails at the end. ``COV_LIST`` names another list, and
+Verilator's ``--coverage-line``, ``--coverage-user`` and ``-fno-split``
+added to every bench build. Each test run writes its own data file. The
+runner gives the same verdicts as in ``make test``, known failures
+included, so CI runs ``make coverage`` in place of ``make test`` and the
+list runs once. ``make check`` starts the mutants after it even when a
+coverage figure is missed, and fails at the end. ``COV_LIST`` names another list, and
 ``dv/coverage.py --report-only`` reads the data of the last run again.
 
 A cover point or unit figure that misses its target and has no fix yet is
@@ -1007,10 +1007,7 @@ edge and not at the release itself, because Verilator counts the cover
 properties of a clock edge after the processes that the edge wakes, so a
 property of the release edge would still count its sampled reset values.
 The points reached between the release and that edge are lost, which is
-at most one cycle of each run. Verilator 5.052 increments the block point of
-some ``always_comb`` blocks only in its time-0 initial evaluation, never in
-the cycle evaluation, so such a point reads 0 after the clear although the
-block runs (all 8 block points of ``mvu_vrf_age_arb``, for example).
+at most one cycle of each run.
 
 Since counting starts after the first reset, a reset arm (``if (!rst_ni)``)
 is counted only when a test resets again later in its run, as
@@ -1029,6 +1026,61 @@ has no hook) or holds a count of either (the counters were not cleared).
 The clear is a line of C++ that needs Verilator's coverage runtime, which
 only a coverage build compiles in, so it is built only when
 ``MVU_COVERAGE`` is defined. ``dv/coverage.py`` defines it for every bench.
+
+Points counted at time 0
+------------------------
+
+Verilator splits an always block whose statements do not depend on one
+another into several blocks, so that it can order them apart. A coverage
+counter is an impure statement to this pass, so all counters of the block
+end up in one new block, together with the ``if`` and ``case`` statements
+that hold some of them. When the original block has no ``if`` or ``case``
+left after its loops are unrolled, the new block reads no signal, and
+Verilator runs a combinational block that reads no signal once at time 0,
+as it would run an initial block. Its counters then count only in the
+time-0 evaluation, and the reset clear drops them although the original
+block runs whenever its inputs change. Both blocks of ``mvu_vrf_age_arb``
+lost their points this way. Over the test list, 105 points of the RTL were
+affected, 32 of them in ``mvu_vrf`` and 6 in ``mvu_seq``, and they held
+``mvu_vrf`` at 75.1 % and ``mvu_seq`` at 85.7 % of lines.
+
+The coverage build passes ``-fno-split`` to Verilator, which turns this
+pass off and keeps every always block whole. The counters of a block then
+run whenever the block does. The option changes only how Verilator groups
+statements for evaluation, not what the RTL computes, and the tests give
+the same verdicts. It also made the coverage build of ``unit/vrf`` run about
+twice as fast (``random 2`` took 1.1 s of CPU time against 2.9 s).
+
+To catch the problem in any form, the report also reads the generated C++
+of every bench of the run. It finds the functions of Verilator's evaluation
+phases and follows the calls between functions. A point of the RTL whose
+counters are incremented only from the static, initial and settle phases is
+counted only at time 0, while code reached from a phase of the cycle loop or
+from a coroutine runs later as well. The report prints how many points of
+the RTL are counted only at time 0, and each such point that no exclusion
+takes fails the run, since its figure would read 0 whatever the tests do.
+So does a point with an increment in a function that no phase calls. A point
+in code that runs after reset but that no test reaches is an ordinary miss
+and stays in the figures. We checked both cases on a copy of
+``mvu_vrf_age_arb`` with two added loops, run in ``unit/vrf random 1``. The
+arm of an ``if (!rst_ni)`` inside the first loop read 0 and counted as a
+missed branch and line, while the check found no point counted at time 0 in
+it. The second loop assigned constants and read no signal, and the check
+reported its two points as counted only at time 0 and failed the run.
+
+Note that Verilator evaluates a combinational block whenever the logic
+that drives its inputs is evaluated, not only when an input changes. In an
+earlier version of the copy, a loop that assigned ``!rst_ni`` kept counting
+after reset, although ``rst_ni`` no longer changed. The block point of an ``always_comb`` without branches therefore
+shows that its module was evaluated, and little more.
+
+With ``-fno-split``, four points are still counted only at time 0, because
+their code runs only then. Two are in ``rows_after`` of ``mvu_imul_tree``,
+which runs at elaboration and in an initial parameter check. The other two
+are the genvar start values of the ``g_pass`` loops of ``mvu_imul_tree``
+and ``mvu_fma_csa``, which Verilator 5.052 files as line points and
+increments only at time 0. All four are excluded with their reasons (see
+`Exclusions`_).
 
 The data files are merged with ``verilator_coverage``, which also writes
 annotated copies of the sources with missed points to ``coverage/annotated``
@@ -1058,6 +1110,8 @@ below 90 % and every cover point not reached. It fails when
 * a test fails that is not a known failure, or a test passed without
   writing data,
 * a data file lacks the reset hook's points or holds a count of them,
+* a point of the RTL is counted only at time 0, or the coverage counters in
+  a bench's C++ cannot be read,
 * a listed miss is not in the data,
 * a line of the exclusion file cannot be parsed or matches no point.
 
@@ -1098,6 +1152,10 @@ for the per-bit shift blocks of the FMA core (``g_align`` and ``g_norm``).
 Their few points fold into one for all copies and every FMA operation
 reaches them, but their counters made the FMA testbench about four times
 slower.
+
+The ``g_pass`` loops of ``mvu_imul_tree`` and ``mvu_fma_csa`` and the
+function ``rows_after`` of ``mvu_imul_tree`` are excluded because their
+points are counted only at time 0 (see `Points counted at time 0`_).
 
 Code that no test happens to reach is never excluded. It stays in the
 figures until a test reaches it.
