@@ -112,7 +112,7 @@ are scheduled (section "Results in detail") and how CI samples the FP vectors
 | FMA acceptance run, one million sets per operation, format and rounding mode (design-review row R13) | no mismatch, at least 30% special | 0 mismatches in 270,000,000 sets over 270 combinations, 69% special (at least 47% in each) | `make fpvec` with `FPVEC_BENCHES=fma` |
 | reduction FP adder acceptance run, one million sets per combination | no mismatch, at least 30% special | 0 mismatches in 55,000,000 sets over 55 combinations, 57.7% special (at least 54.5% in each) | `make fpvec` with `FPVEC_BENCHES=perm_fadd` |
 | FP divide unit acceptance run, one million sets per operation, format and rounding mode | no mismatch, at least 30% special | 0 mismatches in 258,000,000 sets over 258 combinations, 36.0% special (at least 35.0% in each) | `make fpvec` with `FPVEC_BENCHES=fdiv` |
-| line and branch coverage of the RTL over the test list, counted from the end of each run's first reset | 90% per unit and for the block | block 94.7% lines, 99.4% branches; `mvu_vrf` 75.1% lines and `mvu_seq` 85.7% lines miss the target (see known issues), lowest branches `mvu_vrf` 95.1% | `make coverage` |
+| line and branch coverage of the RTL over the test list, counted from the end of each run's first reset | 90% per unit and for the block | block 99.7% lines, 99.5% branches; lowest `mvu_vrf`, 96.7% lines and 95.1% branches (from a `make coverage` run on this build's RTL, not from the CI run) | `make coverage` |
 | cover points (cover properties and covergroup bins), counted from the end of each run's first reset | every point reached | 63 of 63 properties, 218 of 218 bins | `make coverage` |
 | formal proofs | every task proved | 18 of 18 (4 more tasks run only with `FORMAL_FULL=1`) | `make formal` |
 | protocol models on the registered kill, commit and pre-pass rules | no counterexample | none (message model 106,674 states, memory-path model 57,303 states); each of the six decision variants gives its expected counterexample | `make model` |
@@ -236,11 +236,12 @@ the longer story where there is one.
 - Coverage counts from the first clock edge after the first reset of each
   run, so the design's reset arms count only through the tests that reset
   again under traffic.
-- `mvu_vrf` (75.1%) and `mvu_seq` (85.7%) miss the 90% line target once
-  counting starts after reset, because Verilator 5.052 counts some
-  `always_comb` blocks only in its time-0 evaluation (shown for
-  `mvu_vrf_age_arb`, not traced for the other 60 such points), and the
-  exclusion rule for them is not written yet.
+- The coverage build turns Verilator's block splitting off (`-fno-split`),
+  because the split moved the line counters of 105 points into blocks that
+  run only at time 0. `.ci/run` has not been timed since.
+- The block point of an `always_comb` without branches shows little, because
+  Verilator evaluates such a block whenever the logic driving its inputs is
+  evaluated, not only when an input changes.
 - Chaining from the ALU to a store at LMUL 8 is at its 3-cycle target with no
   margin, because of the store's own start-up in the memory units.
 - `random_units_fault 123` and `random 201` at 200,000 cycles fail on new
