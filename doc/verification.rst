@@ -1048,8 +1048,11 @@ The coverage build passes ``-fno-split`` to Verilator, which turns this
 pass off and keeps every always block whole. The counters of a block then
 run whenever the block does. The option changes only how Verilator groups
 statements for evaluation, not what the RTL computes, and the tests give
-the same verdicts. It also made the coverage build of ``unit/vrf`` run about
-twice as fast (``random 2`` took 1.1 s of CPU time against 2.9 s).
+the same verdicts. Its cost is small. The top-level bench compiled in
+about the same CPU time as before (about 1,000 s) and ran ``top/top random
+1`` in 5.9 s of CPU time against 7.1 s. The ``unit/vrf`` bench took 247 s of
+CPU time to build against 112 s, and ran ``random 2`` in 1.1 s against
+2.9 s.
 
 To catch the problem in any form, the report also reads the generated C++
 of every bench of the run. It finds the functions of Verilator's evaluation
