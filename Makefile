@@ -21,10 +21,16 @@ timed-%:
 # they are the longest. Each check prints its wall and CPU time and exit
 # status, and -k runs them all when one fails. The test inputs are made
 # once, before the coverage run and the mutants.
+#
+# The mutants keep to one slot until the coverage run has built its
+# benches. Otherwise they take most slots from the start, and the top-level
+# bench, whose build and runs are the longest chain, compiles on what is left.
 CHECK_JOBS ?= $(shell nproc)
+COVERAGE_BUILT := $(abspath $(BUILD))/coverage/tests/builds.done
 
 check:
-	@$(MAKE) --no-print-directory -k -j$(CHECK_JOBS) --output-sync=target \
+	@rm -f $(COVERAGE_BUILT)
+	@MUTANTS_AFTER=$(COVERAGE_BUILT) $(MAKE) --no-print-directory -k -j$(CHECK_JOBS) --output-sync=target \
 		timed-coverage timed-mutants timed-elab timed-formal timed-lint
 
 # FP vector samples and the Spike programs' images and replay files. Each is
@@ -75,8 +81,11 @@ mutants: $(INPUTS)
 # Line and branch coverage of the RTL and the cover points, over the tests of
 # COV_LIST (dv/tests.list by default). Its runs give the same verdicts as
 # make test, from benches built with coverage.
+# The flag of its finished builds is also set when the run stops early,
+# because the mutants of make check wait for it.
 coverage: $(INPUTS)
-	BUILD=$(BUILD) python3 dv/coverage.py $(or $(COV_LIST),dv/tests.list)
+	BUILD=$(BUILD) python3 dv/coverage.py $(or $(COV_LIST),dv/tests.list); \
+	status=$$?; mkdir -p $(dir $(COVERAGE_BUILT)); touch $(COVERAGE_BUILT); exit $$status
 
 .PHONY: coverage
 

@@ -5,20 +5,18 @@ list=${1:?test list}
 build=${BUILD:-build}/tests
 jobs=${JOBS:-$(nproc)}
 # Under a parent make the schedule takes its job slots from the parent's
-# jobserver, and only the bench builds are spread by the parent's job count
+# jobserver, whose job count sets the verilation threads of the first bench
 jobserver=0
 if [[ ${MAKEFLAGS:-} == *--jobserver-auth=* ]]; then
   jobserver=1
   [[ $MAKEFLAGS =~ (^| )-j([0-9]+) ]] && jobs=${BASH_REMATCH[2]}
 fi
-export jobserver
 known=${KNOWN:-dv/known_failures.txt}
 limit=${TIMEOUT:-300}
 mkdir -p "$build"
 
 # @BUILD@ in a test line names this run's build folder
 mapfile -t lines < <(grep -v '^\s*#' "$list" | grep -v '^\s*$' | sed "s#@BUILD@#${BUILD:-build}#g")
-benches=$(printf '%s\n' "${lines[@]}" | awk '{print $1}' | sort -u)
 
 # The design and the reference model compile at -O2. Files that hold test
 # coroutines are huge and run once, so they compile at -O0, and without the
@@ -41,15 +39,14 @@ fi
 TIMEFORMAT='%0R %0U %0S'
 export TIMEFORMAT
 
-# The C++ of a bench is compiled by a make of its own, so under a jobserver
-# the top-level bench spreads over every free job slot
+# The C++ of a bench is compiled by a make of its own, which joins the
+# schedule's jobserver, so the top-level bench spreads over every free slot
 verilate_bench() {
-  local bench=$1 out=$2 opt_mk=$3 threads=$4 name=${1##*/} slots=(-j "$4")
-  [ "$jobserver" = 1 ] && slots=()
+  local bench=$1 out=$2 opt_mk=$3 threads=$4 name=${1##*/}
   verilator --main --exe --timing --assert -j "$threads" -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique --output-groups 0 \
     -f "dv/$bench/$name.f" --top-module "tb_$name" -Mdir "$out/$name" -o "tb_$name" &&
-    make --no-print-directory "${slots[@]}" -C "$out/$name" -f "Vtb_$name.mk" -f "$opt_mk" \
+    make --no-print-directory -C "$out/$name" -f "Vtb_$name.mk" -f "$opt_mk" \
       OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2
 }
 export -f verilate_bench
@@ -82,33 +79,46 @@ run_one() {
 }
 export -f run_one
 
-# Builds and runs are scheduled by make, so the tests of a bench start as
-# soon as it is built. Benches with the most lines build first, and at most
-# half as many builds as jobs run at once, each on two cores. The first is
-# the one with the most tests, so it takes every core.
+# Builds and runs are scheduled by make, and make starts the targets of
+# "all" in their order as slots come free. The bench with the most lines
+# builds first and verilates on every core, because its build and its runs
+# are the longest chain. The other builds follow and then the runs, longest
+# first by the times of the last run in this folder, the top bench's lines
+# ahead when there are none.
 schedule=$build/schedule.mk
+times=$build/times.txt
+done_flag=$build/builds.done
+rm -f "$done_flag"
+benches=$(printf '%s\n' "${lines[@]}" | awk '{ n[$1]++ } END { for (b in n) print n[b], b }' |
+  sort -k1,1nr -k2 | awk '{print $2}')
+order=$(for index in "${!lines[@]}"; do
+  read -r bench test seed _ <<< "${lines[$index]}"
+  rank=$(grep -n -x -F -e "$bench" <<< "$benches" | cut -d: -f1)
+  last=$(awk -v key="$bench $test $seed" '$1 " " $2 " " $3 == key { print $4; exit }' "$times" 2> /dev/null)
+  echo "${last:--$rank} $index"
+done | sort -k1,1nr -k2,2n | awk '{print $2}')
 {
   echo "SHELL := /bin/bash"
-  count=0; targets=""
-  for bench in $(printf '%s\n' "${lines[@]}" | awk '{ n[$1]++ } END { for (b in n) print n[b], b }' | sort -k1,1nr -k2 | awk '{print $2}'); do
+  count=0; builds=""; runs=""
+  for bench in $benches; do
     id=${bench//\//.}
-    lane=$(( count % ((jobs + 1) / 2) )); count=$((count + 1))
-    echo "build.$id: | ${previous[$lane]:-}"
-    threads=2; [ $count -eq 1 ] && threads=$jobs
+    threads=2; [ $count -eq 0 ] && threads=$jobs
+    count=$((count + 1))
+    echo "build.$id:"
     echo "	@build_bench '$bench' '$build' '$opt_mk' $threads || echo \"BUILD FAILED: $bench (log in $build/${bench##*/}.build.log)\""
-    previous[$lane]=build.$id
-    targets="$targets build.$id"
+    builds="$builds build.$id"
   done
-  index=0
-  for line in "${lines[@]}"; do
-    bench=${line%% *}
-    printf '%s\n' "$line" > "$build/line.$index"
+  echo "builds:$builds"
+  echo "	@touch '$done_flag'"
+  for index in $order; do
+    bench=${lines[$index]%% *}
+    printf '%s\n' "${lines[$index]}" > "$build/line.$index"
     echo "run.$index: build.${bench//\//.}"
     echo "	@xargs -a '$build/line.$index' bash -c 'run_one \"\$\$0\" \"\$\$@\"' '$build' '$limit'"
-    targets="$targets run.$index"; index=$((index + 1))
+    runs="$runs run.$index"
   done
-  echo ".PHONY: all$targets"
-  echo "all:$targets"
+  echo ".PHONY: all builds$builds$runs"
+  echo "all:$builds builds$runs"
 } > "$schedule"
 if [ "$jobserver" = 1 ]; then
   output=$(make --no-print-directory -s -k -f "$schedule" all)
@@ -127,6 +137,10 @@ printf '%s\n' "$results" |
   sort
 awk '/^build time/ { build += $(NF - 2) } /^(PASS|FAIL) / && match($0, /[0-9]+ s CPU/) { run += substr($0, RSTART, RLENGTH - 6) }
   END { printf "CPU time: %d s in builds, %d s in runs\n", build, run }' <<< "$output"
+
+# CPU seconds of each line, which order the runs of the next schedule
+printf '%s\n' "$results" |
+  sed -n 's/^[A-Z]* \([^ ]*\) \([^ ]*\) \([^ ]*\) .* \([0-9][0-9]*\) s CPU[,)].*/\1 \2 \3 \4/p' > "$times"
 
 passed=0; failed=0; expected=0; unexpected_pass=0
 while read -r verdict bench test seed _; do

@@ -23,6 +23,7 @@ export opt_mk
 build_copy() {
   local dir=$1 bench=$2 fast=$3 name=${2##*/} slots=() options=() levels
   [[ ${MAKEFLAGS:-} == *--jobserver-auth=* ]] || slots=(-j 2)
+  [ -n "${MUTANT_SLOTS:-}" ] && slots=(-j "$MUTANT_SLOTS")
   levels=(OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0)
   if [ "$fast" = 1 ]; then
     options=(--output-groups 0)
@@ -102,20 +103,56 @@ rows=$(grep -v '^#' "$table" | awk -F'\t' -v units="$units" '
   { split(units, u, " "); for (i in u) if ($2 ~ ("rtl/mvu_" u[i])) { print; break } }')
 [ -n "$rows" ] || { echo "no mutants for the units in CI"; exit 1; }
 
+# Mutants of the top-level bench go first, then those whose bench compiles
+# the design at -O2, because their builds are the longest. A mutant's CPU
+# time from the last run in this folder orders it ahead of those.
+order=$(while IFS=$'\t' read -r id file line kind old new test; do
+  read -r bench _ _ extra <<< "$test"
+  rank=3
+  [[ $extra == *+vectors=* ]] && rank=2
+  [ "$bench" = top/top ] && rank=1
+  last=$(awk 'END { print $2 + $3 }' "$work/$id.time" 2> /dev/null)
+  echo "${last:--$rank} $id"
+done <<< "$rows" | sort -k1,1nr -k2 | awk '{print $2}')
+
+# With MUTANTS_AFTER set, the mutants run one at a time on a single slot
+# until that file exists, and then spread over every slot. make check points
+# it at the flag of the coverage run's finished builds, so the top-level
+# bench compiles on the free slots first.
+run_serial() {
+  local work=$1 flag=$2 id; shift 2
+  for id in "$@"; do
+    [ -e "$flag" ] && break
+    MUTANT_SLOTS=1 xargs -0 -a "$work/$id.args" bash -c 'run_mutant "$@"' _
+    touch "$work/$id.done"
+  done
+}
+export -f run_serial
+
 # Every mutant is a target of a make schedule, which joins the jobserver of
 # a parent make or else runs JOBS at once
 schedule=$work/schedule.mk
 {
   echo "SHELL := /bin/bash"
   targets=""
+  after=""
   while IFS=$'\t' read -r id file line kind old new test; do
     read -r bench tname seed extra <<< "$test"
     printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" \
       "$bench" "$tname" "$seed" "$work" "$extra" > "$work/$id.args"
-    echo "mutant.$id:"
-    echo "	@xargs -0 -a '$work/$id.args' bash -c 'run_mutant \"\$\$@\"' _"
-    targets="$targets mutant.$id"
+    rm -f "$work/$id.done"
   done <<< "$rows"
+  if [ -n "${MUTANTS_AFTER:-}" ]; then
+    echo "serial:"
+    echo "	@run_serial '$work' '$MUTANTS_AFTER' $(tr '\n' ' ' <<< "$order")"
+    after=serial
+    targets=" serial"
+  fi
+  for id in $order; do
+    echo "mutant.$id: $after"
+    echo "	@[ -e '$work/$id.done' ] || xargs -0 -a '$work/$id.args' bash -c 'run_mutant \"\$\$@\"' _"
+    targets="$targets mutant.$id"
+  done
   echo ".PHONY: all$targets"
   echo "all:$targets"
 } > "$schedule"
