@@ -18,13 +18,16 @@ mkdir -p "$build"
 # @BUILD@ in a test line names this run's build folder
 mapfile -t lines < <(grep -v '^\s*#' "$list" | grep -v '^\s*$' | sed "s#@BUILD@#${BUILD:-build}#g")
 
-# The design and the reference model compile at -O2. Files that hold test
-# coroutines are huge and run once, so they compile at -O0, and without the
-# precompiled header, which gcc only takes at the level it was built with.
+# The design and the reference model compile at -O1. At -O2, gcc's tree-PRE
+# pass spent 409 s of a 446-s compile on one sequential function of the
+# top-level bench with coverage, and the runs at -O1 are no slower. Files
+# that hold test coroutines are huge and run once, so they compile at -O0,
+# and without the precompiled header, which gcc only takes at the level it
+# was built with.
 opt_mk=$(cd "$build" && pwd)/opt.mk
 cat > "$opt_mk" <<'EOF'
 coroutines = $(shell grep -s -l -m 1 '^VlCoroutine' $*.cpp)
-%.o: override OPT_FAST = $(if $(coroutines),-O0,-O2)
+%.o: override OPT_FAST = $(if $(coroutines),-O0,-O1)
 %.o: override VK_PCH_I_FAST = $(if $(coroutines),,$(CFG_CXXFLAGS_PCH_I) $(VM_PREFIX)__pch.h.fast)
 EOF
 
@@ -47,7 +50,7 @@ verilate_bench() {
     --x-assign unique --x-initial unique --output-groups 0 \
     -f "dv/$bench/$name.f" --top-module "tb_$name" -Mdir "$out/$name" -o "tb_$name" &&
     make --no-print-directory -C "$out/$name" -f "Vtb_$name.mk" -f "$opt_mk" \
-      OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2
+      OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O2
 }
 export -f verilate_bench
 

@@ -8,12 +8,12 @@ mkdir -p "$work"
 
 # A mutant's build is mostly compile time, so it compiles at -O0. A test
 # that reads an FP vector sample goes through all of it, which takes minutes
-# at -O0, so its bench compiles as the test runner's do, the design at -O2
+# at -O0, so its bench compiles as the test runner's do, the design at -O1
 # and the test coroutines and one-time code at -O0.
 opt_mk=$(realpath "$work")/opt.mk
 cat > "$opt_mk" <<'EOF'
 coroutines = $(shell grep -s -l -m 1 '^VlCoroutine' $*.cpp)
-%.o: override OPT_FAST = $(if $(coroutines),-O0,-O2)
+%.o: override OPT_FAST = $(if $(coroutines),-O0,-O1)
 %.o: override VK_PCH_I_FAST = $(if $(coroutines),,$(CFG_CXXFLAGS_PCH_I) $(VM_PREFIX)__pch.h.fast)
 EOF
 export opt_mk
@@ -27,7 +27,7 @@ build_copy() {
   levels=(OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0)
   if [ "$fast" = 1 ]; then
     options=(--output-groups 0)
-    levels=(-f "$opt_mk" OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2)
+    levels=(-f "$opt_mk" OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O2)
   fi
   (cd "$dir" && verilator --main --exe --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
      --x-assign unique --x-initial unique "${options[@]}" -f "dv/$bench/$name.f" \
@@ -104,7 +104,7 @@ rows=$(grep -v '^#' "$table" | awk -F'\t' -v units="$units" '
 [ -n "$rows" ] || { echo "no mutants for the units in CI"; exit 1; }
 
 # Mutants of the top-level bench go first, then those whose bench compiles
-# the design at -O2, because their builds are the longest. A mutant's CPU
+# the design at -O1, because their builds are the longest. A mutant's CPU
 # time from the last run in this folder orders it ahead of those.
 order=$(while IFS=$'\t' read -r id file line kind old new test; do
   read -r bench _ _ extra <<< "$test"
