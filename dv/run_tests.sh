@@ -86,20 +86,26 @@ export -f run_one
 # "all" in their order as slots come free. The bench with the most lines
 # builds first and verilates on every core, because its build and its runs
 # are the longest chain. The other builds follow and then the runs, longest
-# first by the times of the last run in this folder, the top bench's lines
-# ahead when there are none.
+# first by their CPU seconds in the last run in this folder or else in
+# dv/test_times.txt. A line in neither goes after them, by its bench.
 schedule=$build/schedule.mk
 times=$build/times.txt
 done_flag=$build/builds.done
 rm -f "$done_flag"
 benches=$(printf '%s\n' "${lines[@]}" | awk '{ n[$1]++ } END { for (b in n) print n[b], b }' |
   sort -k1,1nr -k2 | awk '{print $2}')
-order=$(for index in "${!lines[@]}"; do
-  read -r bench test seed _ <<< "${lines[$index]}"
-  rank=$(grep -n -x -F -e "$bench" <<< "$benches" | cut -d: -f1)
-  last=$(awk -v key="$bench $test $seed" '$1 " " $2 " " $3 == key { print $4; exit }' "$times" 2> /dev/null)
-  echo "${last:--$rank} $index"
-done | sort -k1,1nr -k2,2n | awk '{print $2}')
+for index in "${!lines[@]}"; do
+  echo "$index ${lines[$index]}"
+done > "$build/lines.txt"
+sources=()
+for file in "$times" dv/test_times.txt; do
+  [ -f "$file" ] && sources+=("$file")
+done
+order=$(awk -v benches="$benches" -v list="$build/lines.txt" '
+  BEGIN { count = split(benches, names, "\n"); for (i = 1; i <= count; i++) rank[names[i]] = i }
+  FILENAME != list { key = $1 " " $2 " " $3; if (!(key in cpu)) cpu[key] = $4; next }
+  { key = $2 " " $3 " " $4; print (key in cpu ? cpu[key] : -rank[$2]), $1 }
+' "${sources[@]}" "$build/lines.txt" | sort -k1,1nr -k2,2n | awk '{print $2}')
 {
   echo "SHELL := /bin/bash"
   count=0; builds=""; runs=""
