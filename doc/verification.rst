@@ -437,7 +437,7 @@ named for each fault catches it. The flow is in ``dv/mutants``:
   ``dv``, builds the named testbench and runs the test. The mutant is killed when the test fails.
   A mutant's build is mostly compile time, so it compiles at -O0. A mutant
   whose test reads an FP vector sample (``+vectors=``) goes through all of
-  it, so its bench compiles as the test runner's do, the design at -O2 and
+  it, so its bench compiles as the test runner's do, the design at -O1 and
   the test coroutines at -O0. At -O0 the FMA mutants ran past the
   300-second limit on a loaded machine.
 
@@ -758,20 +758,97 @@ CI time
 ``make check`` runs its five checks under one make jobserver with a job
 slot per core (``CHECK_JOBS``, ``nproc`` by default). The test, mutant and
 formal runners give make every bench build, test run, mutant and proof as a
-job of that jobserver, and a bench's C++ is compiled by a make of its own,
-so the top-level bench spreads over the free slots. No more jobs run than
-there are slots, so on two cores a test takes about its CPU time and the
-checks do not push each other's runs into the 300-second limit. ``make
-coverage`` and ``make mutants`` are started first because they are the
-longest. On two cores ``make elab``, ``make formal`` and ``make lint`` start
-as slots come free. The five test inputs are made side by side before the
-coverage run and the mutants start.
+job of that jobserver, and a bench's C++ is compiled by a make of its own
+that joins it. No more jobs run than there are slots, so on two cores a
+test takes about its CPU time and the checks do not push each other's runs
+into the 300-second limit.
+
+The longest chain of the run is the top-level bench of the coverage run,
+its build and then its 175 test lines, so the schedule is built around it.
+
+* The mutants keep to one slot until every bench of the coverage run is
+  built (``make check`` points ``MUTANTS_AFTER`` at the flag that the test
+  runner sets then). On that slot they run one at a time, and afterwards
+  they spread over every slot. The mutant of the top-level bench goes
+  first, then those whose test reads an FP vector sample, because their
+  benches compile the design at ``-O1``, and then the rest in table order.
+  A mutant's CPU time from the last run in the same build folder orders it
+  instead, when there is one.
+* The test runner starts the top-level bench's build first, with as many
+  verilation threads as there are slots, and the other builds beside it.
+  The runs follow, longest first by their CPU times in the last run in the
+  same folder (``times.txt`` beside the logs), or else in
+  ``dv/test_times.txt``, which is that file from a ``make check`` run. A
+  line found in neither goes after them. In CI the folder is new, so the
+  committed file orders the runs there.
+* The design compiles at ``-O1`` in the test runner and in those mutant
+  builds. One file of the top-level coverage bench holds a single
+  sequential function of the move engine's compaction stage with 2,459
+  coverage counters, and gcc's tree-PRE pass spent 409 s of its 446-s
+  compile at ``-O2`` on it. At ``-O1`` it compiles in 6 s, and the whole
+  bench compiles in 350 s of CPU instead of about 1,000 s. The runs are
+  no slower. ``top/top random_mem 8`` took 24.0 s of CPU at ``-O1`` and
+  26.7 s at ``-O2``, run side by side, and the top-level lines took
+  1,039 s of CPU in the eight-core run below against 1,046 s at ``-O2``
+  in the six-core run.
+
+We measured the earlier schedule from the log and the file times of the
+six-core run in the table below, with times counted from the start of
+``make check``. The top-level bench took 1,903 s to build for 1,141 s of
+CPU. Its verilation ended at 150 s, and the file above was done at
+1,778 s. From 450 s to 1,800 s two to five mutants ran beside that build,
+and the test runner got no slot for its other builds. Its last 14 unit
+benches were built between 2,226 s and 2,576 s, and the runs of the
+top-level bench started at 1,921 s. The columns below count the jobs that
+were running, averaged over each window.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 14 14 14 14 14
+
+   * - Time (s)
+     - Bench builds
+     - Test runs
+     - Mutants
+     - Formal, elab, lint
+     - Jobs
+     - Cores busy
+   * - 0 to 450
+     - 1.6 to 2.9
+     - 0
+     - 0.9 to 1.3
+     - 2.0 to 3.2
+     - 5.1 to 6.0
+     - 2.9 to 4.1
+   * - 450 to 1,800
+     - 1.0
+     - 0 to 0.4
+     - 2.1 to 4.6
+     - 0 to 1.0
+     - 4.1 to 5.6
+     - 1.6 to 2.5
+   * - 1,800 to 2,250
+     - 0 to 0.8
+     - 1.4 to 5.2
+     - 0.1 to 2.7
+     - 0
+     - 4.9 to 5.7
+     - 3.0 to 3.9
+   * - 2,250 to 2,576
+     - 0.2 to 2.5
+     - 0 to 1.0
+     - 0
+     - 0
+     - 0.2 to 3.5
+     - 0.4 to 4.0
+
+The busy cores are the CPU seconds of each job spread over its wall time.
+That run shared the machine with other work, so from 450 s to 1,800 s its
+jobs got about half a core each.
 
 Each check prints its wall time and the CPU time of all its processes. The
 test runner prints both for every build and run, and the mutant runner for
-every mutant. The six-core run below kept only 2.75 cores busy on average,
-because the coverage run is its critical path, so it took 43 minutes where
-the two-core run took 59. It was not timed on eight cores.
+every mutant.
 
 .. list-table::
    :header-rows: 1
@@ -798,6 +875,63 @@ the two-core run took 59. It was not timed on eight cores.
      - 2,587 s
      - 7,108 s
      - passed
+   * - ``make check`` on a clean clone with the schedule above and an
+       empty HOME, 8 cores, niced, beside other engineers' synthesis,
+       layout, bench builds, test runs and proofs (load average 16 to 25)
+     - 4,406 s
+     - 6,548 s
+     - failed, two formal BMC tasks past the 600-second limit, the other
+       four checks passed
+
+The checks of that run took these wall and CPU times.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - Check
+     - Wall time
+     - CPU time
+     - Verdict
+   * - ``make coverage``
+     - 4,267 s
+     - 3,108 s
+     - passed, 410 of 410 lines
+   * - ``make mutants``
+     - 4,001 s
+     - 2,662 s
+     - passed, 51 of 54 killed, the other three waived or proved
+   * - ``make elab``
+     - 2,157 s
+     - 365 s
+     - passed
+   * - ``make formal``
+     - 908 s
+     - 272 s
+     - failed, ``lsu_load:bmc`` and ``lsu_store:bmc`` without a verdict
+   * - ``make lint``
+     - 754 s
+     - 108 s
+     - passed
+
+The top-level bench built in 2,063 s for 506 s of CPU, and the 17 unit
+benches took 1,142 s of CPU together. The run held all eight slots nearly
+all the time (eight running jobs in 377 of 416 samples taken every 10 s),
+but the machine had 19 runnable processes on average, so the run got 1.5
+cores. That is why the two BMC tasks, which took 92 s and 119 s in the
+six-core run, reached the limit. No test line took more than 127 s
+(``top/top mem_segment 1``, 41 s of CPU). The runs of that measurement
+were ordered by bench, because ``dv/test_times.txt`` was written from it.
+
+On two cores one slot holds the coverage builds and the other the mutants
+until the builds are done, and then every job shares both, so the slots
+stay busy and the wall time is about half the CPU time. From this run's
+6,548 s we estimate about 3,300 s, and less on cores of its own, where the
+earlier two-core run used 6,077 s of CPU with the ``-O2`` builds. On eight
+cores of its own the CPU time gives about 820 s. The longest chain fits in
+that time: the top-level bench's verilation (133 s in the six-core run),
+its compile of 506 s of CPU over the free slots and its runs of 1,039 s of
+CPU over up to eight slots, the longest 77 s.
 
 Elaboration checks
 ==================
@@ -1354,8 +1488,9 @@ the verdicts of ``make test`` (see `Coverage`_), the test list runs once.
 
 The test runner schedules the bench builds and the runs with make, so the
 tests of a bench start as soon as that bench is built. The mutant runner
-builds each bench unmutated first and then each mutant through ccache, which
-serves all of a mutant's C++ except that of the mutated module.
+makes each mutant a job of its own, which copies the RTL, applies the
+mutant, builds the named bench and runs its test. How the two share the
+cores is given under `CI time`_.
 
 The wall and CPU times of ``.ci/run`` are given under `CI time`_. The
 longest part is the coverage run of the test list.
