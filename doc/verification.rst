@@ -882,8 +882,14 @@ every mutant.
      - 6,548 s
      - failed, two formal BMC tasks past the 600-second limit, the other
        four checks passed
+   * - ``make check`` on a clean clone of the same schedule with the test
+       times committed and an empty HOME, 8 cores, niced, beside another
+       engineer's layout and synthesis (load average 12)
+     - 1,557 s
+     - 6,253 s
+     - passed
 
-The checks of that run took these wall and CPU times.
+The checks of the first eight-core run took these wall and CPU times.
 
 .. list-table::
    :header-rows: 1
@@ -923,10 +929,20 @@ six-core run, reached the limit. No test line took more than 127 s
 (``top/top mem_segment 1``, 41 s of CPU). The runs of that measurement
 were ordered by bench, because ``dv/test_times.txt`` was written from it.
 
+In the second eight-core run the machine had 12 runnable processes on
+average, and the checks took 1,529 s and 2,990 s of CPU (coverage), 1,508 s
+and 2,433 s (mutants), 662 s and 343 s (elab), 304 s and 362 s (formal)
+and 184 s and 91 s (lint). The top-level bench built in 679 s for 471 s of
+CPU, and all benches were built 733 s after the start. The longest line,
+``top/top spike 10``, took 175 s for 76 s of CPU, past the 150 s that a
+line may take on a loaded machine. It replays a Spike program of 368
+instructions over 318,672 cycles, and the program has to be shortened.
+
 On two cores one slot holds the coverage builds and the other the mutants
 until the builds are done, and then every job shares both, so the slots
 stay busy and the wall time is about half the CPU time. From this run's
-6,548 s we estimate about 3,300 s, and less on cores of its own, where the
+6,548 s we estimate about 3,300 s, or 3,100 s from the second run's
+6,253 s, and less on cores of its own, where the
 earlier two-core run used 6,077 s of CPU with the ``-O2`` builds. On eight
 cores of its own the CPU time gives about 820 s. The longest chain fits in
 that time: the top-level bench's verilation (133 s in the six-core run),

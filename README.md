@@ -119,7 +119,7 @@ are scheduled (section "Results in detail") and how CI samples the FP vectors
 | mutants M02 and M09, equivalence with the design | proved equivalent or killed | both proved equivalent on this RTL (995 and 33 partitions) | `dv/mutants/proofs/prove.sh` |
 | top-level testbench speed | none | 20,936 cycles in 5.9 s of CPU (about 3,500 cycles per CPU-second, on a machine shared with other runs) | `make test` (`top/top random 1`) |
 | long random runs, 200,000 cycles each | no failure | `random`, `random_fault`, `random_units`, `random_units_fault`, `random_illegal` and `random_perm` passed, 201,343 to 224,566 cycles and 10,657 to 15,427 instructions each; `random_mem` passed at 330,595 cycles and 3,175 instructions | `make long` |
-| CI, `.ci/run` on a clean clone with an empty HOME | 30 minutes on 8 cores, 100 minutes on 2 | `make check` with the current schedule on a clean clone with an empty HOME, 8 cores, niced, beside other engineers' synthesis, layout, builds and proofs (load average 16 to 25): 4,406 s wall, 6,548 s CPU, failed only on two formal BMC tasks past the 600-second limit (coverage 4,267 s, mutants 4,001 s, elab 2,157 s, formal 908 s, lint 754 s); about 820 s on 8 cores and 3,300 s on 2 estimated from its CPU time; with the earlier schedule, pinned to 2 cores: 3,554 s wall, 6,077 s CPU, passed, and pinned to 6 cores: 2,587 s wall, 7,108 s CPU, passed | `.ci/run` |
+| CI, `.ci/run` on a clean clone with an empty HOME | 30 minutes on 8 cores, 100 minutes on 2 | `make check` with the current schedule on a clean clone with an empty HOME, 8 cores, niced, beside another engineer's layout and synthesis (load average 12): 1,557 s wall, 6,253 s CPU, passed (coverage 1,529 s, mutants 1,508 s, elab 662 s, formal 304 s, lint 184 s), longest line `top/top spike 10` 175 s; the same under a load of 16 to 25: 4,406 s wall, 6,548 s CPU, failed only on two formal BMC tasks past the 600-second limit; about 3,100 to 3,300 s on 2 cores estimated from the CPU time; with the earlier schedule, pinned to 2 cores: 3,554 s wall, 6,077 s CPU, passed, and pinned to 6 cores: 2,587 s wall, 7,108 s CPU, passed | `.ci/run` |
 
 Most figures of the table come from the logs of the eight-core `.ci/run` of
 the CI row, on this build's RTL. The verification plan (section "Build of
