@@ -1706,13 +1706,16 @@ fair comparison.
      - 131 s
      - 1.3 GB
 
-Both targets pass on the netlist of the whole-design run at this build's
-start (799,911 cells with the register-file macros, see `Whole-design
-synthesis`_). ``make netlist-test`` wrote the netlist with its cells in place
-and built the testbench on it in Verilator in 1,146 s at a peak of 6.5 GB, and
-``top/top smoke 1`` passed on it. ``make netlist-reset`` built it in Icarus in
-100 s at a peak of 9.3 GB, and all 12 control outputs, ``resp_o`` included,
-were known after reset.
+Both targets pass on the netlist of this build's whole-design run (817,042
+cells with the register-file macros, see `Whole-design synthesis`_), which
+is the RTL before the read hold of V3 and the empty-body release of V4.
+``make netlist-test`` wrote the netlist with its cells in place in 28 s,
+built the testbench on it in Verilator in 1,101 s at a peak of 6.6 GB, and
+``top/top smoke 1`` passed on it in 6 s. A first attempt at the build was
+killed when the machine ran out of memory beside a layout. ``make
+netlist-reset`` built it in Icarus in 83 s at a peak of 9.5 GB and ran in
+51 s, and all 12 control outputs, ``resp_o`` included, were known after
+reset.
 
 They also passed on the previous build's netlist (795,178 cells and 44
 register-file macros). There the cells were written in place in 44 s.
@@ -2348,20 +2351,22 @@ The largest parts in that run are these.
    * - the three engines of ``mvu_perm``
      - 25,104, 24,593 and 18,693
 
-The netlist tests (see `Netlist tests`_) were not run on this netlist.
+The netlist tests (see `Netlist tests`_) pass on this netlist.
 
 Layout runs
 -----------
 
-Every unit of the layout table was laid out alone by ``make pnr`` with two
-threads, from ``syn/config.mk`` and ``syn/constraint.sdc``.
-``mvu_imul_lane`` and ``mvu_fdiv_lane`` took 2.4 and 2.6 hours from global
-routing on, at up to 7.0 GB each, and their RTL has not changed in this
-build.
+Every unit of the layout table was laid out alone by ``make pnr`` from
+``syn/config.mk`` and ``syn/constraint.sdc``. ``mvu_imul_lane`` and
+``mvu_fdiv_lane`` took 2.4 and 2.6 hours from global routing on with two
+threads, at up to 7.0 GB each, and their RTL has not changed since.
+``mvu_perm_red`` was laid out on this build's RTL with three threads in
+1.4 hours (``make pnr-mvu_perm_red SYN_CORES=3``), its detailed router at up
+to about 9 GB.
 
-``make pnr`` has completed three of its twelve units, each with every net
+``make pnr`` has completed four of its twelve units, each with every net
 routed, no DRC violation and positive setup and hold slack at both corners.
-The other nine stand as follows.
+The other eight stand as follows.
 
 .. list-table::
    :header-rows: 1
@@ -2371,22 +2376,21 @@ The other nine stand as follows.
      - State
    * - ``mvu_perm_mask``
      - stopped in detailed routing at 1,592 violations after its second
-       iteration, for lack of time and memory on a shared machine
+       iteration on an earlier build, for lack of time and memory on a
+       shared machine, and its RTL has changed since (beat-field register)
    * - ``mvu_perm_move``
-     - 22,516 cells. On this build's RTL it ran to global routing with a
-       worst setup slack of +24.75 ps at the slow corner and no hold
-       violation (estimated parasitics). Detailed routing was stopped at 4,046
-       violations, 60 % through its first iteration, because the machine ran
-       out of memory.
-   * - ``mvu_perm_red``
-     - ran to global routing with positive slack at both corners (estimated
-       parasitics) on the previous build's RTL, which this build changed, so
-       it must be laid out again
-   * - ``mvu_vrf_lane``, ``mvu_issue``, ``mvu_lsu_addr``, ``mvu_fma_lane``,
+     - 22,516 cells. On this build's RTL its detailed router was killed
+       twice when the machine ran out of memory, at 9.6 GB (first
+       iteration, 9,554 violations) and 10.2 GB. Global routing had a worst
+       setup slack of +24.75 ps at the slow corner and no hold violation
+       (estimated parasitics).
+   * - ``mvu_issue``
+     - started on this build's RTL, not finished at the time of writing
+   * - ``mvu_vrf_lane``, ``mvu_lsu_addr``, ``mvu_fma_lane``,
        ``mvu_lsu_data``
      - not started
    * - ``mvu_seq``
-     - not laid out, because it has 53,982 cells, no lane or engine module
+     - not laid out, because it has 54,687 cells, no lane or engine module
        and no size parameter
 
 A unit takes two to three hours with two threads on our shared machine, and

@@ -163,11 +163,13 @@ violation, and setup and hold slack are positive at the slow (WC) and fast
 | `mvu_ialu_lane` | 8,238 | 845.4 | +56.2 ps | +104.7 ps | +806.7 ps | +51.5 ps | 0 | 0 |
 | `mvu_imul_lane` | 21,309 | 2,671.0 | +205.3 ps | +73.3 ps | +891.9 ps | +36.8 ps | 0 | 0 |
 | `mvu_fdiv_lane` | 20,207 | 2,381.0 | +177.0 ps | +63.4 ps | +1,133.9 ps | +39.4 ps | 0 | 0 |
+| `mvu_perm_red` | 22,927 | 2,667.8 | +256.7 ps | +50.7 ps | +1,367.3 ps | +26.1 ps | 0 | 0 |
 
 ### Netlist tests
 
-Both netlist tests passed on the netlist of the previous build's whole-design
-`make synth` run, and were not run on this build's. `make netlist-test` runs `top/top smoke 1` on it in
+Both netlist tests passed on the netlist of this build's whole-design `make
+synth` run (area table), which is the RTL before the read hold of V3 and the
+empty-body release of V4. `make netlist-test` runs `top/top smoke 1` on it in
 Verilator, and `make netlist-reset` brings it out of reset from unknown state in
 Icarus with all 12 control outputs known, `resp_o` included. With
 `NETLIST_UNIT`, the `make synth-<unit>` netlists of `mvu_fma` and `mvu_issue`
@@ -201,10 +203,11 @@ the longer story where there is one.
 - The top-level `kill_i` now reaches the move-report registers of
   `mvu_lsu_data` through a few gates, so that input no longer has a whole
   cycle inside the block.
-- `make pnr` has completed three units of twelve (layout table), because a
-  unit takes two to three hours with two threads on a shared machine, and
-  `mvu_perm_move` was stopped in detailed routing when the machine ran out
-  of memory.
+- `make pnr` has completed four units of twelve (layout table), because a
+  unit takes one and a half to three hours on a shared machine, and the
+  detailed router of `mvu_perm_move` was killed twice when the machine ran
+  out of memory (at 9.6 and 10.2 GB). `mvu_seq` (54,687 cells) has not been
+  laid out, whole or in parts.
 - Fast-corner timing of XOR2, XNOR2 and half-adder cells may be off, because
   the fast-corner Liberty files have arcs on them that the slow-corner ones
   lack (STA-1111 warnings).
