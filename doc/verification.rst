@@ -2263,15 +2263,14 @@ cost it about 6 % of its own throughput in ``unit/perm compress 1`` and
 Whole-design synthesis
 ----------------------
 
-``make synth`` of the whole of ``mvu_top`` meets 400 MHz. It was run on the
-RTL with the beat-field register of the mask engine (below) and the v0 hold
-of V2, before the read hold of V3 and the empty-body release of V4, which
-add a few gates to ``mvu_issue`` and ``mvu_seq``. It gives 817,042 cells, and
-the worst setup slack at the slow corner is +223 ps, with no failing endpoint
-of 74,828. The least slack is inside ``mvu_ialu``, on the fanout of a step
-register into the lane results, and then in the mask engine of ``mvu_perm``
-(+255 ps). Paths between units meet it by +337 ps or more (``mvu_imul`` into
-an operand collector of ``mvu_vrf``), and the ports by +1,208 ps.
+``make synth`` of the whole of ``mvu_top`` meets 400 MHz on this build's RTL.
+It gives 820,919 cells, and the worst setup slack at the slow corner is
++223 ps, with no failing endpoint of 74,841. The least slack is inside
+``mvu_ialu``, on the fanout of a step register into the lane results. Paths
+between units meet the clock by +314 ps or more (a register-file macro of
+``mvu_fma`` into the operand registers of ``mvu_perm``), and the ports by
++1,208 ps. An earlier run of this build, before the read hold of V3 and the
+empty-body release of V4, gave 817,042 cells and the same +223 ps.
 
 The run at the start of this build missed the clock by 186 ps in that mask
 engine. Its paths ran from the head pointer of the beat-slot queue through a
@@ -2289,26 +2288,26 @@ went from +85 ps to +511 ps with it.
      - Cells
      - Worst setup slack
    * - ``mvu_fma``
-     - 154,441
-     - +618 ps
+     - 154,488
+     - +627 ps
    * - ``mvu_imul``
-     - 130,624
+     - 132,247
      - +721 ps
    * - ``mvu_fdiv``
-     - 107,861
-     - +560 ps
+     - 108,241
+     - +472 ps
    * - ``mvu_vrf``
-     - 106,576
-     - +337 ps
+     - 106,556
+     - +505 ps
    * - ``mvu_perm``
-     - 76,157
-     - +255 ps
+     - 76,018
+     - +314 ps
    * - ``mvu_lsu_data``
-     - 65,629
-     - +273 ps
+     - 66,258
+     - +491 ps
    * - ``mvu_seq``
-     - 53,351
-     - +896 ps
+     - 54,419
+     - +925 ps
    * - ``mvu_ialu``
      - 49,460
      - +223 ps
@@ -2316,7 +2315,7 @@ went from +85 ps to +511 ps with it.
      - 39,844
      - +367 ps
    * - ``mvu_issue``
-     - 33,098
+     - 33,387
      - +643 ps
    * - top level
      - 1
@@ -2331,25 +2330,25 @@ The largest parts in that run are these.
    * - Part
      - Cells
    * - lanes of ``mvu_fma``
-     - 144,217
+     - 144,281
    * - lanes of ``mvu_fdiv``
-     - 94,373
+     - 94,753
    * - lanes of ``mvu_imul``, and its divider
-     - 92,715 and 17,676
+     - 94,338 and 17,676
    * - operand collectors of ``mvu_vrf``
-     - 82,992
+     - 83,048
    * - scoreboard of ``mvu_seq``
-     - 38,279
+     - 39,230
    * - lanes of ``mvu_ialu``
      - 34,976
    * - load and store sides of ``mvu_lsu_data``
-     - 33,976 and 29,645
+     - 34,055 and 30,195
    * - walker of ``mvu_lsu_addr``
      - 18,897
    * - retire table of ``mvu_issue``
      - 15,434
    * - the three engines of ``mvu_perm``
-     - 25,104, 24,593 and 18,693
+     - 25,080, 24,873 and 18,387
 
 The netlist tests (see `Netlist tests`_) pass on this netlist.
 

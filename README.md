@@ -144,12 +144,11 @@ redesigned.
 | `mvu_perm` | 75,409 | 70,000 | +511 ps |
 | `mvu_lsu_addr` | 40,438 | 40,000 | +420 ps |
 | `mvu_lsu_data` | 68,312 | 65,000 | +377 ps |
-| `mvu_top`, whole, `make synth` | 817,042 | about 800,000 | +223 ps (no failing endpoint) |
+| `mvu_top`, whole, `make synth` | 820,919 | about 800,000 | +223 ps (no failing endpoint) |
 
-The whole-design run was made on this build's RTL before the read hold of
-design-review row V3 and the empty-body release of V4, which add a few gates
-to `mvu_issue` and `mvu_seq` (verification plan, section "Whole-design
-synthesis"). Paths between units meet the clock by +337 ps or more.
+In the whole-design run, paths between units meet the clock by +314 ps or
+more, and the ports by +1,208 ps (verification plan, section "Whole-design
+synthesis").
 
 ### Layout
 
@@ -167,9 +166,9 @@ violation, and setup and hold slack are positive at the slow (WC) and fast
 
 ### Netlist tests
 
-Both netlist tests passed on the netlist of this build's whole-design `make
-synth` run (area table), which is the RTL before the read hold of V3 and the
-empty-body release of V4. `make netlist-test` runs `top/top smoke 1` on it in
+Both netlist tests passed on the netlist of an earlier whole-design `make
+synth` run of this build (817,042 cells), on the RTL before the read hold of
+design-review row V3 and the empty-body release of V4. `make netlist-test` runs `top/top smoke 1` on it in
 Verilator, and `make netlist-reset` brings it out of reset from unknown state in
 Icarus with all 12 control outputs known, `resp_o` included. With
 `NETLIST_UNIT`, the `make synth-<unit>` netlists of `mvu_fma` and `mvu_issue`
