@@ -1507,15 +1507,15 @@ every mutant.
      - 7,108 s
      - passed
    * - ``make check`` on a clean clone with the schedule above and an
-       empty HOME, 8 cores, niced, beside other engineers' synthesis,
-       layout, bench builds, test runs and proofs (load average 16 to 25)
+       empty HOME, 8 cores, niced, beside a synthesis, a layout, other
+       bench builds, test runs and proofs (load average 16 to 25)
      - 4,406 s
      - 6,548 s
      - failed, two formal BMC tasks past the 600-second limit, the other
        four checks passed
    * - ``make check`` on a clean clone of the same schedule with the test
-       times committed and an empty HOME, 8 cores, niced, beside another
-       engineer's layout and synthesis (load average 12)
+       times committed and an empty HOME, 8 cores, niced, beside a layout
+       and a synthesis (load average 12)
      - 1,557 s
      - 6,253 s
      - passed
@@ -2212,13 +2212,12 @@ Build of each figure
 The figures of the measured-results table that ``make test`` or ``make
 coverage`` measures were read from the logs of one ``.ci/run`` on this
 build's RTL, the eight-core run of the CI row. Later commits of the build
-changed the testbench and the documents only. The FMA rate rows were also
-measured after the in-order completion of empty instructions, with the
-same figures. The rows of the acceptance runs of ``make fpvec``, the
-top-level testbench speed, the long random runs of ``make long``, the
-protocol models of ``make model`` and the equivalence proofs of mutants M02
-and M09 come from earlier builds and were not run again on this one. The RTL
-of the two mutants' lines changed only in comments since their proofs.
+changed the documents only. The rows of the acceptance runs of ``make
+fpvec``, the top-level testbench speed, the long random runs of ``make
+long``, the protocol models of ``make model`` and the equivalence proof of
+mutant M02 come from earlier builds and were not run again on this one. The
+RTL of M02's line changed only in comments since its proof, and the proof
+of M09 was run again on this build's ``mvu_seq_sb``.
 
 Unit synthesis
 --------------
@@ -2238,27 +2237,28 @@ of it.
      - Past budget
      - Note
    * - ``mvu_perm``
-     - 7.2 %
+     - 7.7 %
      - It registers every port now and was 70,797 cells before.
    * - ``mvu_vrf``
      - 6.6 %
      - About 3,000 cells are buffers on operand fields that are constant
        zero, because a requester never reads that operand. The unit's ports
        force these fields on it.
+   * - ``mvu_lsu_data``
+     - 5.1 %
+     -
    * - ``mvu_fdiv``
-     - 2.1 %
+     - 1.3 %
      -
    * - ``mvu_lsu_addr``
      - 1.1 %
      -
-   * - ``mvu_lsu_data``
-     - 1.0 %
-     -
 
-``mvu_perm`` meets 400 MHz alone with +85 ps, on a path through the mask
-engine's table lookup (``make synth-mvu_perm``). The registers on its ports
-cost it about 6 % of its own throughput in ``unit/perm compress 1`` and
-``scalar 1``, because requests, writes and completions leave a cycle later.
+``mvu_perm`` meets 400 MHz alone with +511 ps (``make synth-mvu_perm``),
+since the mask engine reads a beat's fields from a register. The registers
+on its ports cost it about 6 % of its own throughput in ``unit/perm
+compress 1`` and ``scalar 1``, because requests, writes and completions
+leave a cycle later.
 
 Whole-design synthesis
 ----------------------

@@ -13,6 +13,7 @@ module seq_sb_verdict
     input logic                      alloc_valid_i,
     input logic     [    SLOT_W-1:0] alloc_slot_i,
     input logic     [NUM_GROUPS-1:0] alloc_rd_groups_i,
+    input logic                      alloc_rd_hold_i,
     input logic     [NUM_GROUPS-1:0] alloc_wr_groups_i,
     input logic     [ NUM_SLOTS-1:0] complete_set_i,
     input logic     [ NUM_SLOTS-1:0] flush_set_i,
