@@ -1706,16 +1706,15 @@ fair comparison.
      - 131 s
      - 1.3 GB
 
-Both targets pass on the netlist of this build's whole-design run (817,042
-cells with the register-file macros, see `Whole-design synthesis`_), which
-is the RTL before the read hold of V3 and the empty-body release of V4.
-``make netlist-test`` wrote the netlist with its cells in place in 28 s,
-built the testbench on it in Verilator in 1,101 s at a peak of 6.6 GB, and
-``top/top smoke 1`` passed on it in 6 s. A first attempt at the build was
-killed when the machine ran out of memory beside a layout. ``make
-netlist-reset`` built it in Icarus in 83 s at a peak of 9.5 GB and ran in
-51 s, and all 12 control outputs, ``resp_o`` included, were known after
-reset.
+Both targets pass on the netlist of this build's whole-design run (820,919
+cells with the register-file macros, see `Whole-design synthesis`_).
+``make netlist-test`` wrote the netlist with its cells in place in 21 s,
+built the testbench on it in Verilator in 937 s at a peak of 6.6 GB, and
+``top/top smoke 1`` passed on it in 5 s. ``make netlist-reset`` built it in
+Icarus in 74 s at a peak of 9.5 GB and ran in 49 s, and all 12 control
+outputs, ``resp_o`` included, were known after reset. Both also passed on
+the netlist of an earlier run of this build (817,042 cells), before the read
+hold of V3 and the empty-body release of V4.
 
 They also passed on the previous build's netlist (795,178 cells and 44
 register-file macros). There the cells were written in place in 44 s.

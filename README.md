@@ -166,9 +166,8 @@ violation, and setup and hold slack are positive at the slow (WC) and fast
 
 ### Netlist tests
 
-Both netlist tests passed on the netlist of an earlier whole-design `make
-synth` run of this build (817,042 cells), on the RTL before the read hold of
-design-review row V3 and the empty-body release of V4. `make netlist-test` runs `top/top smoke 1` on it in
+Both netlist tests passed on the netlist of this build's whole-design `make
+synth` run (area table). `make netlist-test` runs `top/top smoke 1` on it in
 Verilator, and `make netlist-reset` brings it out of reset from unknown state in
 Icarus with all 12 control outputs known, `resp_o` included. With
 `NETLIST_UNIT`, the `make synth-<unit>` netlists of `mvu_fma` and `mvu_issue`
