@@ -1070,14 +1070,13 @@ proved.
      - Partitions
      - Result
    * - M02
-     - ``mvu_issue_decode.sv`` 259 (drawn at 261)
-     - 995
-     - equivalent, 12 minutes of CPU time on one job
+     - ``mvu_issue_decode.sv`` 257 (drawn at 261)
+     - 996
+     - equivalent, about 4 minutes of wall time on one job
    * - M09
-     - ``mvu_seq_sb.sv`` 181
-     - 33
-     - equivalent, 19 minutes of CPU time on one job (the partition of the
-       checker verdict alone took 17 minutes of wall time)
+     - ``mvu_seq_sb.sv`` 192 (drawn at 181)
+     - 34
+     - equivalent, about 6 minutes of wall time on one job
 
 Formal proofs
 =============
@@ -2213,10 +2212,9 @@ coverage`` measures were read from the logs of one ``.ci/run`` on this
 build's RTL, the eight-core run of the CI row. Later commits of the build
 changed the documents only. The rows of the acceptance runs of ``make
 fpvec``, the top-level testbench speed, the long random runs of ``make
-long``, the protocol models of ``make model`` and the equivalence proof of
-mutant M02 come from earlier builds and were not run again on this one. The
-RTL of M02's line changed only in comments since its proof, and the proof
-of M09 was run again on this build's ``mvu_seq_sb``.
+long``, the protocol models of ``make model`` come from earlier builds and were not
+run again on this one. The equivalence proofs of mutants M02 and M09 were
+run again on this build's RTL.
 
 Unit synthesis
 --------------

@@ -116,7 +116,7 @@ are scheduled (section "Results in detail") and how CI samples the FP vectors
 | cover points (cover properties and covergroup bins), counted from the end of each run's first reset | every point reached | 68 of 68 properties, 218 of 218 bins | `make coverage` |
 | formal proofs | every task proved | 19 of 19 (4 more tasks run only with `FORMAL_FULL=1`) | `make formal` |
 | protocol models on the registered kill, commit and pre-pass rules | no counterexample | none (message model 106,674 states, memory-path model 57,303 states); each of the six decision variants gives its expected counterexample | `make model` |
-| mutants M02 and M09, equivalence with the design | proved equivalent or killed | both proved equivalent on this RTL (995 and 33 partitions) | `dv/mutants/proofs/prove.sh` |
+| mutants M02 and M09, equivalence with the design | proved equivalent or killed | both proved equivalent on this RTL (996 and 34 partitions) | `dv/mutants/proofs/prove.sh` |
 | top-level testbench speed | none | 20,936 cycles in 5.9 s of CPU (about 3,500 cycles per CPU-second, on a machine shared with other runs) | `make test` (`top/top random 1`) |
 | long random runs, 200,000 cycles each | no failure | `random`, `random_fault`, `random_units`, `random_units_fault`, `random_illegal` and `random_perm` passed, 201,343 to 224,566 cycles and 10,657 to 15,427 instructions each; `random_mem` passed at 330,595 cycles and 3,175 instructions | `make long` |
 | CI, `.ci/run` on a clean clone with an empty HOME | 30 minutes on 8 cores, 100 minutes on 2 | 8 cores, beside one layout and one netlist build: 1,533 s wall, 6,648 s CPU, passed (coverage 1,078 s, mutants 1,509 s, elab 564 s, formal 304 s, lint 154 s), longest line `top/top spike 10` 161 s; 2 cores not measured with this schedule, about 3,100 to 3,300 s estimated from the CPU time, and 3,554 s wall, 6,077 s CPU with the earlier schedule pinned to cores 0 and 1 | `.ci/run` |
