@@ -1518,6 +1518,16 @@ every mutant.
      - 1,557 s
      - 6,253 s
      - passed
+   * - ``.ci/run`` on a clean clone of this build's final RTL with an
+       empty HOME, 8 cores, beside a layout and a netlist build
+     - 1,533 s
+     - 6,648 s
+     - passed
+   * - the same on a later commit that changed documents only, 8 cores
+       with no other work
+     - 928 s
+     - 6,265 s
+     - passed
 
 The checks of the first eight-core run took these wall and CPU times.
 
@@ -2381,7 +2391,8 @@ The other eight stand as follows.
        setup slack of +24.75 ps at the slow corner and no hold violation
        (estimated parasitics).
    * - ``mvu_issue``
-     - started on this build's RTL, not finished at the time of writing
+     - on this build's RTL, its detailed router was killed at 8.7 GB when
+       the machine ran out of memory during a CI run and a netlist build
    * - ``mvu_vrf_lane``, ``mvu_lsu_addr``, ``mvu_fma_lane``,
        ``mvu_lsu_data``
      - not started

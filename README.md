@@ -119,7 +119,7 @@ are scheduled (section "Results in detail") and how CI samples the FP vectors
 | mutants M02 and M09, equivalence with the design | proved equivalent or killed | both proved equivalent on this RTL (996 and 34 partitions) | `dv/mutants/proofs/prove.sh` |
 | top-level testbench speed | none | 20,936 cycles in 5.9 s of CPU (about 3,500 cycles per CPU-second, on a machine shared with other runs) | `make test` (`top/top random 1`) |
 | long random runs, 200,000 cycles each | no failure | `random`, `random_fault`, `random_units`, `random_units_fault`, `random_illegal` and `random_perm` passed, 201,343 to 224,566 cycles and 10,657 to 15,427 instructions each; `random_mem` passed at 330,595 cycles and 3,175 instructions | `make long` |
-| CI, `.ci/run` on a clean clone with an empty HOME | 30 minutes on 8 cores, 100 minutes on 2 | 8 cores, beside one layout and one netlist build: 1,533 s wall, 6,648 s CPU, passed (coverage 1,078 s, mutants 1,509 s, elab 564 s, formal 304 s, lint 154 s), longest line `top/top spike 10` 161 s; 2 cores not measured with this schedule, about 3,100 to 3,300 s estimated from the CPU time, and 3,554 s wall, 6,077 s CPU with the earlier schedule pinned to cores 0 and 1 | `.ci/run` |
+| CI, `.ci/run` on a clean clone with an empty HOME | 30 minutes on 8 cores, 100 minutes on 2 | 8 cores with no other work: 928 s wall, 6,265 s CPU, passed (coverage 519 s, mutants 904 s, elab 228 s, formal 117 s, lint 71 s); 8 cores beside a layout and a netlist build: 1,533 s wall, 6,648 s CPU, passed; 2 cores not measured with this schedule, about 3,100 to 3,300 s estimated from the CPU time, and 3,554 s wall, 6,077 s CPU with the earlier schedule pinned to cores 0 and 1 | `.ci/run` |
 
 Most figures of the table come from the logs of the eight-core `.ci/run` of
 the CI row, on this build's RTL. The verification plan (section "Build of
@@ -203,9 +203,9 @@ the longer story where there is one.
   cycle inside the block.
 - `make pnr` has completed four units of twelve (layout table), because a
   unit takes one and a half to three hours on a shared machine, and the
-  detailed router of `mvu_perm_move` was killed twice when the machine ran
-  out of memory (at 9.6 and 10.2 GB). `mvu_seq` (54,687 cells) has not been
-  laid out, whole or in parts.
+  detailed routers of `mvu_perm_move` (twice, at 9.6 and 10.2 GB) and
+  `mvu_issue` (at 8.7 GB) were killed when the machine ran out of memory.
+  `mvu_seq` (54,687 cells) has not been laid out, whole or in parts.
 - Fast-corner timing of XOR2, XNOR2 and half-adder cells may be off, because
   the fast-corner Liberty files have arcs on them that the slow-corner ones
   lack (STA-1111 warnings).
@@ -265,8 +265,9 @@ the longer story where there is one.
 - `.ci/run` with this build's schedule was not run pinned to two cores, so
   the two-core figure (CI row) is from the earlier schedule and an estimate
   from the CPU time.
-- `top/top spike 10` took 161 s and 175 s in two eight-core runs, past the
-  150 s a line may take on a loaded machine, because it replays 368
-  instructions over about 320,000 cycles. Its program is not shortened yet.
+- `top/top spike 10` took 161 s and 175 s in two eight-core runs beside
+  other work (77 s on an idle machine), past the 150 s a line may take on a
+  loaded machine, because it replays 368 instructions over about 320,000
+  cycles. Its program is not shortened yet.
 - Mutant M36 left the table, because the multiplier line it changed is gone
   (its writes now leave from a register). No row was drawn in its place.
