@@ -1523,8 +1523,8 @@ every mutant.
      - 1,533 s
      - 6,648 s
      - passed
-   * - the same on a later commit that changed documents only, 8 cores
-       with no other work
+   * - the same on a later commit that changed documents and the wrapper
+       of an equivalence proof only, 8 cores with no other work
      - 928 s
      - 6,265 s
      - passed
