@@ -409,7 +409,8 @@ Configuration
   and vl 0, when any of these holds: vlmul is 100, vsew is 1xx, a fractional
   LMUL has SEW larger than LMUL x 64 (SEW 16 at LMUL 1/8, SEW 32 at 1/8 and
   1/4, SEW 64 at 1/8, 1/4 and 1/2), any bit from 8 up is set, or
-  rs1 = rd = x0 and VLMAX would change.
+  rs1 = rd = x0 and VLMAX would change (VLMAX counts as 0 while vill is
+  set).
 * Every ``vset*`` clears ``vstart``, including one that sets ``vill``.
 
 Elements and masking
@@ -428,7 +429,9 @@ Floating point
 --------------
 
 * ``fflags`` is the OR over active body elements only.
-* Every NaN result is the canonical NaN.
+* Every NaN result of an arithmetic operation or conversion is the canonical
+  NaN. Sign injection, moves, merges and slides copy NaN bits unchanged, as
+  does a reduction that passes vs1[0] through (below).
 * A scalar FP operand narrower than 64 bits that is not NaN-boxed in
   ``issue_i.rs1`` is taken as the canonical NaN.
 * ``vfredosum`` and ``vfwredosum`` add in element order. ``vfredusum`` and
