@@ -217,7 +217,7 @@ mark VS dirty.
      - the core's sequence tag, returned unchanged in the response
 
 Fields that an instruction does not use carry any value. ``issue_ready_o`` is
-low while the 8-entry issue queue is full, while ``rst_ni`` is low and
+low only while the 8-entry issue queue is full, while ``rst_ni`` is low and
 possibly in the first cycle after its release (see `Reset`_), and from the
 cycle after ``kill_i`` through the cycle of ``kill_done_o``. An
 instruction transferred in the cycle of ``kill_i`` is discarded and gets no
@@ -493,7 +493,10 @@ is unmapped it traps with ``vstart`` 13 and ``tval`` 0x1000.
 A fault-only-first load
 traps only when the faulting element is element 0. A fault of any cause at
 element i > 0 sets vl to i, and the load retires without a trap. With
-``vstart`` > 0 a fault-only-first load therefore never traps.
+``vstart`` > 0 a fault-only-first load therefore never traps. A fault that
+sets vl to i in a segment load leaves the fields of segment i below the
+faulting field written, as a trap does, although segment i is then in the
+tail.
 
 This build
 ----------
@@ -730,9 +733,9 @@ Burst rules:
   instruction.
 * A read burst that covers a byte an older store writes (strobe set) is
   issued only after the B response of the burst writing that byte.
-* A write burst that sets the strobe of a byte an older load reads is issued
-  only after that load has received all its read data, even if the load has
-  not issued that read yet.
+* A write burst that sets the strobe of a byte of an active element of an
+  older load is issued only after that load has received all its read data,
+  even if the load has not issued that read yet.
 * ``axi_r_ready_o`` and ``axi_b_ready_o`` may be low.
 
 A load writes the data returned whatever its ``resp``. SLVERR and DECERR on R
@@ -760,9 +763,10 @@ Idle
 ``idle_o`` is high when no accepted vector memory instruction is unfinished
 (queued, decoded, in its pre-pass or in its data phase) and no AXI transaction
 is outstanding. It falls in the cycle after a vector memory instruction is
-accepted. Instructions that do not access memory do not affect it. It may
-also be low for a few cycles after an instruction that a kill discarded or
-flushed.
+accepted. A vector memory instruction that decode finds illegal is finished
+once it leaves decode. Instructions that do not access memory do not affect
+it. It may also be low for a few cycles after an instruction that a kill
+discarded or flushed.
 
 The core holds every scalar load, store, AMO and fence while ``idle_o`` is
 low. A vector store responds before its writes are done, and a scalar access
@@ -833,6 +837,8 @@ Where requests meet
    * - Two stores to one address
      - Program order. Both use AXI id 0 and their bursts are issued in
        program order.
+   * - Two elements of one store to one byte
+     - The byte of the last active element in element order remains.
    * - Vector store and younger scalar access to one address
      - Program order, because the core holds scalar accesses while
        ``idle_o`` is low.
