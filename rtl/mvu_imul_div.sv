@@ -240,7 +240,8 @@ module mvu_imul_div
   end
 
   `MVU_ASSERT(StartWhenIdle, start_i |-> state_q == DIV_IDLE, clk_i, rst_ni)
-  `MVU_ASSERT_STABLE(OperandsHeld, busy_o, done_o, {width_i, signed_i, remainder_i, dividend_i,
-                                                    divisor_i}, clk_i, rst_ni)
+  `MVU_ASSERT(OperandsHeld,
+              (start_i || busy_o) && !done_o |=> busy_o && $stable
+              ({width_i, signed_i, remainder_i, dividend_i, divisor_i}), clk_i, rst_ni)
 
 endmodule
