@@ -94,7 +94,9 @@ module mvu_lsu_data
     output logic idle_o
 );
 
-  localparam int unsigned WriteSpans = 2;
+  localparam int unsigned LineW = PADDR_W - 5;
+  localparam int unsigned PageW = PADDR_W - AXI_BOUNDARY_W;
+  localparam int unsigned LineOffW = AXI_BOUNDARY_W - 5;
 
   // Intake. A run of a slot flushed in this cycle is taken and dropped.
   logic run_valid, run_ready, run_drop, run_held;
@@ -196,11 +198,15 @@ module mvu_lsu_data
   assign sd_drop = sd_valid && flush_i.valid && flush_i.slots[sd_held.slot];
 
   // Cross ordering views
-  logic [LSU_INSNS-1:0] load_valid, load_busy, store_valid, store_busy;
+  logic [LSU_INSNS-1:0] load_valid, load_busy, store_valid;
   logic [PADDR_W-1:0] load_low[LSU_INSNS], load_high[LSU_INSNS];
-  logic [PADDR_W-1:0] store_low[LSU_INSNS], store_high[LSU_INSNS];
-  logic [WriteSpans-1:0] span_valid;
-  logic [PADDR_W-1:0] span_low[WriteSpans], span_high[WriteSpans];
+  logic [STORE_ISSUE_DEPTH-1:0] pend_valid;
+  logic [LSU_INSN_W-1:0] pend_entry[STORE_ISSUE_DEPTH];
+  logic [LineW-1:0] pend_low[STORE_ISSUE_DEPTH], pend_high[STORE_ISSUE_DEPTH];
+  logic [AXI_MAX_WRITES-1:0] burst_valid, burst_done;
+  logic [LSU_INSN_W-1:0] burst_entry[AXI_MAX_WRITES];
+  logic [PageW-1:0] burst_page[AXI_MAX_WRITES];
+  logic [LineOffW-1:0] burst_first[AXI_MAX_WRITES], burst_last[AXI_MAX_WRITES];
 
   logic load_move_req, load_move_grant, store_move_req, store_move_grant;
   logic [SLOT_W-1:0] load_move_slot, store_move_slot;
@@ -216,7 +222,7 @@ module mvu_lsu_data
       .ISSUE_DEPTH(ISSUE_DEPTH),
       .PERM_DEPTH (PERM_DEPTH),
       .MAX_BEATS  (MAX_READ_BEATS),
-      .WRITE_SPANS(WriteSpans)
+      .STORE_RUNS (STORE_ISSUE_DEPTH)
   ) u_load (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -226,12 +232,16 @@ module mvu_lsu_data
       .run_ready_o    (load_run_ready),
       .run_i          (run),
       .st_valid_i     (store_valid),
-      .st_busy_i      (store_busy),
-      .st_low_i       (store_low),
-      .st_high_i      (store_high),
-      .span_valid_i   (span_valid),
-      .span_low_i     (span_low),
-      .span_high_i    (span_high),
+      .pend_valid_i   (pend_valid),
+      .pend_entry_i   (pend_entry),
+      .pend_low_i     (pend_low),
+      .pend_high_i    (pend_high),
+      .burst_valid_i  (burst_valid),
+      .burst_done_i   (burst_done),
+      .burst_entry_i  (burst_entry),
+      .burst_page_i   (burst_page),
+      .burst_first_i  (burst_first),
+      .burst_last_i   (burst_last),
       .ld_valid_o     (load_valid),
       .ld_busy_o      (load_busy),
       .ld_low_o       (load_low),
@@ -265,8 +275,7 @@ module mvu_lsu_data
   mvu_lsu_store #(
       .RUN_DEPTH  (STORE_RUN_DEPTH),
       .ISSUE_DEPTH(STORE_ISSUE_DEPTH),
-      .MAX_BEATS  (MAX_WRITE_BEATS),
-      .WRITE_SPANS(WriteSpans)
+      .MAX_BEATS  (MAX_WRITE_BEATS)
   ) u_store (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -280,12 +289,16 @@ module mvu_lsu_data
       .ld_low_i       (load_low),
       .ld_high_i      (load_high),
       .st_valid_o     (store_valid),
-      .st_busy_o      (store_busy),
-      .st_low_o       (store_low),
-      .st_high_o      (store_high),
-      .span_valid_o   (span_valid),
-      .span_low_o     (span_low),
-      .span_high_o    (span_high),
+      .pend_valid_o   (pend_valid),
+      .pend_entry_o   (pend_entry),
+      .pend_low_o     (pend_low),
+      .pend_high_o    (pend_high),
+      .burst_valid_o  (burst_valid),
+      .burst_done_o   (burst_done),
+      .burst_entry_o  (burst_entry),
+      .burst_page_o   (burst_page),
+      .burst_first_o  (burst_first),
+      .burst_last_o   (burst_last),
       .move_req_o     (store_move_req),
       .move_slot_o    (store_move_slot),
       .move_grant_i   (store_move_grant),

@@ -14,7 +14,10 @@ module mvu_lsu_load
     parameter int unsigned ISSUE_DEPTH = 8,
     parameter int unsigned PERM_DEPTH  = 8,
     parameter int unsigned MAX_BEATS   = 16,
-    parameter int unsigned WRITE_SPANS = 2
+    parameter int unsigned STORE_RUNS  = 4,
+    localparam int unsigned LineW = PADDR_W - 5,
+    localparam int unsigned PageW = PADDR_W - AXI_BOUNDARY_W,
+    localparam int unsigned LineOffW = AXI_BOUNDARY_W - 5
 ) (
     input logic   clk_i,
     // Ready outputs are gated with the reset, so nothing is taken while in reset
@@ -30,13 +33,17 @@ module mvu_lsu_load
     input  mem_txn_t run_i,
 
     // Store side, for ordering
-    input  logic [  LSU_INSNS-1:0] st_valid_i,
-    input  logic [  LSU_INSNS-1:0] st_busy_i,
-    input  logic [    PADDR_W-1:0] st_low_i    [  LSU_INSNS],
-    input  logic [    PADDR_W-1:0] st_high_i   [  LSU_INSNS],
-    input  logic [WRITE_SPANS-1:0] span_valid_i,
-    input  logic [    PADDR_W-1:0] span_low_i  [WRITE_SPANS],
-    input  logic [    PADDR_W-1:0] span_high_i [WRITE_SPANS],
+    input  logic [     LSU_INSNS-1:0] st_valid_i,
+    input  logic [    STORE_RUNS-1:0] pend_valid_i,
+    input  logic [    LSU_INSN_W-1:0] pend_entry_i [    STORE_RUNS],
+    input  logic [         LineW-1:0] pend_low_i   [    STORE_RUNS],
+    input  logic [         LineW-1:0] pend_high_i  [    STORE_RUNS],
+    input  logic [AXI_MAX_WRITES-1:0] burst_valid_i,
+    input  logic [AXI_MAX_WRITES-1:0] burst_done_i,
+    input  logic [    LSU_INSN_W-1:0] burst_entry_i[AXI_MAX_WRITES],
+    input  logic [         PageW-1:0] burst_page_i [AXI_MAX_WRITES],
+    input  logic [      LineOffW-1:0] burst_first_i[AXI_MAX_WRITES],
+    input  logic [      LineOffW-1:0] burst_last_i [AXI_MAX_WRITES],
     output logic [  LSU_INSNS-1:0] ld_valid_o,
     output logic [  LSU_INSNS-1:0] ld_busy_o,
     output logic [    PADDR_W-1:0] ld_low_o    [  LSU_INSNS],
@@ -234,7 +241,7 @@ module mvu_lsu_load
       .ISSUE_DEPTH(ISSUE_DEPTH),
       .MAX_BEATS  (MAX_BEATS),
       .BEAT_W     (BeatW),
-      .WRITE_SPANS(WRITE_SPANS)
+      .STORE_RUNS (STORE_RUNS)
   ) u_read (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -256,12 +263,16 @@ module mvu_lsu_load
       .move_req_o       (move_req_o),
       .move_entry_o     (move_entry),
       .move_grant_i     (move_grant_i),
-      .st_busy_i        (st_busy_i),
-      .st_low_i         (st_low_i),
-      .st_high_i        (st_high_i),
-      .span_valid_i     (span_valid_i),
-      .span_low_i       (span_low_i),
-      .span_high_i      (span_high_i),
+      .pend_valid_i     (pend_valid_i),
+      .pend_entry_i     (pend_entry_i),
+      .pend_low_i       (pend_low_i),
+      .pend_high_i      (pend_high_i),
+      .burst_valid_i    (burst_valid_i),
+      .burst_done_i     (burst_done_i),
+      .burst_entry_i    (burst_entry_i),
+      .burst_page_i     (burst_page_i),
+      .burst_first_i    (burst_first_i),
+      .burst_last_i     (burst_last_i),
       .rob_write_o      (rob_write),
       .rob_write_index_o(rob_write_index),
       .rob_write_entry_o(rob_write_entry),

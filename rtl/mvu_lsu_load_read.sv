@@ -15,10 +15,13 @@ module mvu_lsu_load_read
     parameter int unsigned ISSUE_DEPTH = 8,
     parameter int unsigned MAX_BEATS = 16,
     parameter int unsigned BEAT_W = 8,
-    parameter int unsigned WRITE_SPANS = 2,
+    parameter int unsigned STORE_RUNS = 4,
     localparam int unsigned RobIdxW = $clog2(ROB_DEPTH),
     localparam int unsigned RunIdxW = $clog2(RUN_DEPTH),
-    localparam int unsigned IssuePtrW = $clog2(ISSUE_DEPTH) + 1
+    localparam int unsigned IssuePtrW = $clog2(ISSUE_DEPTH) + 1,
+    localparam int unsigned LineW = PADDR_W - 5,
+    localparam int unsigned PageW = PADDR_W - AXI_BOUNDARY_W,
+    localparam int unsigned LineOffW = AXI_BOUNDARY_W - 5
 ) (
     input logic clk_i,
     // The read data ready is gated with the reset
@@ -52,12 +55,16 @@ module mvu_lsu_load_read
     input  logic                  move_grant_i,
 
     // Store side, for ordering
-    input logic [  LSU_INSNS-1:0] st_busy_i,
-    input logic [    PADDR_W-1:0] st_low_i    [  LSU_INSNS],
-    input logic [    PADDR_W-1:0] st_high_i   [  LSU_INSNS],
-    input logic [WRITE_SPANS-1:0] span_valid_i,
-    input logic [    PADDR_W-1:0] span_low_i  [WRITE_SPANS],
-    input logic [    PADDR_W-1:0] span_high_i [WRITE_SPANS],
+    input logic [    STORE_RUNS-1:0] pend_valid_i,
+    input logic [    LSU_INSN_W-1:0] pend_entry_i [    STORE_RUNS],
+    input logic [         LineW-1:0] pend_low_i   [    STORE_RUNS],
+    input logic [         LineW-1:0] pend_high_i  [    STORE_RUNS],
+    input logic [AXI_MAX_WRITES-1:0] burst_valid_i,
+    input logic [AXI_MAX_WRITES-1:0] burst_done_i,
+    input logic [    LSU_INSN_W-1:0] burst_entry_i[AXI_MAX_WRITES],
+    input logic [         PageW-1:0] burst_page_i [AXI_MAX_WRITES],
+    input logic [      LineOffW-1:0] burst_first_i[AXI_MAX_WRITES],
+    input logic [      LineOffW-1:0] burst_last_i [AXI_MAX_WRITES],
 
     // Reorder buffer
     output logic                  rob_write_o,
@@ -83,7 +90,6 @@ module mvu_lsu_load_read
   localparam int unsigned RobCountW = RobIdxW + 1;
   localparam int unsigned IssueIdxW = $clog2(ISSUE_DEPTH);
   localparam int unsigned IdCountW = $clog2(MAX_BEATS);
-  localparam int unsigned LineW = PADDR_W - 5;
 
   typedef logic [RunIdxW-1:0] run_idx_t;
   typedef logic [IssueIdxW-1:0] issue_idx_t;
@@ -132,10 +138,11 @@ module mvu_lsu_load_read
   logic order_ok, reads_returned;
   logic ar_reuse, line_valid_q;
   logic [LineW-1:0] line_q;
-  logic [PADDR_W-1:0] ar_line_low, ar_line_high;
+  logic [AXI_BOUNDARY_W:0] ar_run_end;
+  logic [PageW-1:0] ar_page;
+  logic [LineOffW-1:0] ar_first, ar_last;
   logic ar_valid_q;
   axi_ar_t ar_q;
-  logic [LineW-1:0] ar_last_line;
 
   assign ar_idx = issue_ar_q[IssueIdxW-1:0];
   assign ar_run = issue_run_i[ar_idx];
@@ -146,9 +153,16 @@ module mvu_lsu_load_read
   assign ar_addr = ar_started_q ? ar_next_q : {ar_run.addr[PADDR_W-1:5], 5'b0};
   assign ar_left = ar_started_q ? ar_left_q : beats_of(ar_run.addr[4:0], ar_run.nbytes);
   assign to_boundary = BEAT_W'((13'h1000 - 13'(ar_addr[AXI_BOUNDARY_W-1:0])) >> 5);
-  assign ar_last_line = LineW'((ar_run.addr + PADDR_W'(ar_run.nbytes) - 1'b1) >> 5);
-  assign ar_line_low = {ar_run.addr[PADDR_W-1:5], 5'b0};
-  assign ar_line_high = {ar_last_line, 5'h1f};
+
+  // Lines of the run inside the page of this burst. A run of a huge page may
+  // go on into the next 4 KiB page, and the lines there are checked with its
+  // later bursts.
+  assign ar_run_end = (AXI_BOUNDARY_W + 1)'(ar_run.addr[AXI_BOUNDARY_W-1:0]) +
+      (AXI_BOUNDARY_W + 1)'(ar_run.nbytes) - 1'b1;
+  assign ar_page = ar_addr[PADDR_W-1:AXI_BOUNDARY_W];
+  assign ar_first = ar_addr[AXI_BOUNDARY_W-1:5];
+  assign ar_last = ar_run_end[AXI_BOUNDARY_W] && ar_addr[AXI_BOUNDARY_W] ==
+      ar_run.addr[AXI_BOUNDARY_W] ? '1 : ar_run_end[AXI_BOUNDARY_W-1:5];
 
   // The line read last belongs to the previous run, which is of the same load
   // unless this run is a first one. Ordered runs always read.
@@ -179,22 +193,24 @@ module mvu_lsu_load_read
     end
   end
 
-  // A load waits for older overlapping stores to get their write responses.
-  // Write bursts in flight are checked without their age, which is safe because
-  // a younger overlapping store cannot write before this load has all its data.
-  // We check whole lines because a later run of the load may take its bytes
-  // from this read.
+  // A burst waits while an older store has runs or unanswered bursts on its
+  // lines. Bursts of completed stores count whatever their age, which is safe
+  // because a younger store cannot write the bytes of this load before it has
+  // all its data. We check whole lines because a later run of the load may take
+  // its bytes from this read.
   always_comb begin
     order_ok = 1'b1;
-    for (int index = 0; index < LSU_INSNS; index++) begin
-      if (entry_older_i[ar_entry][index] && st_busy_i[index] &&
-          ar_line_low <= st_high_i[index] && st_low_i[index] <= ar_line_high) begin
+    for (int index = 0; index < STORE_RUNS; index++) begin
+      if (pend_valid_i[index] && entry_older_i[ar_entry][pend_entry_i[index]] &&
+          {ar_page, ar_first} <= pend_high_i[index] && pend_low_i[index] <= {ar_page, ar_last}) begin
         order_ok = 1'b0;
       end
     end
-    for (int index = 0; index < WRITE_SPANS; index++) begin
-      if (span_valid_i[index] && ar_line_low <= span_high_i[index] &&
-          span_low_i[index] <= ar_line_high) begin
+    for (int index = 0; index < AXI_MAX_WRITES; index++) begin
+      if (burst_valid_i[index] &&
+          (burst_done_i[index] || entry_older_i[ar_entry][burst_entry_i[index]]) &&
+          burst_page_i[index] == ar_page && ar_first <= burst_last_i[index] &&
+          burst_first_i[index] <= ar_last) begin
         order_ok = 1'b0;
       end
     end

@@ -3,8 +3,8 @@
 // bursts on id 0 are decided, in program order once no older overlapping load
 // still waits for data. mvu_lsu_store_beat builds the beats of decided bursts
 // only, so a flushed store never leaves data in the write queue. A store
-// completes once its last beat is on the bus, and its byte range stays visible
-// to the loads until its last write response.
+// completes once its last beat is on the bus. The loads see its runs until they
+// are cut into bursts, and every burst by page and lines until its response.
 `include "mvu_assert.svh"
 
 module mvu_lsu_store
@@ -13,7 +13,9 @@ module mvu_lsu_store
     parameter int unsigned RUN_DEPTH   = 16,
     parameter int unsigned ISSUE_DEPTH = 4,
     parameter int unsigned MAX_BEATS   = 16,
-    parameter int unsigned WRITE_SPANS = 2
+    localparam int unsigned LineW = PADDR_W - 5,
+    localparam int unsigned PageW = PADDR_W - AXI_BOUNDARY_W,
+    localparam int unsigned LineOffW = AXI_BOUNDARY_W - 5
 ) (
     input logic   clk_i,
     // Ready outputs are gated with the reset, so nothing is taken while in reset
@@ -34,14 +36,20 @@ module mvu_lsu_store
     input  logic [  PADDR_W-1:0] ld_low_i  [LSU_INSNS],
     input  logic [  PADDR_W-1:0] ld_high_i [LSU_INSNS],
     output logic [LSU_INSNS-1:0] st_valid_o,
-    output logic [LSU_INSNS-1:0] st_busy_o,
-    output logic [  PADDR_W-1:0] st_low_o  [LSU_INSNS],
-    output logic [  PADDR_W-1:0] st_high_o [LSU_INSNS],
 
-    // Completed stores awaiting responses
-    output logic [WRITE_SPANS-1:0] span_valid_o,
-    output logic [    PADDR_W-1:0] span_low_o  [WRITE_SPANS],
-    output logic [    PADDR_W-1:0] span_high_o [WRITE_SPANS],
+    // Runs not yet cut into bursts, by line
+    output logic [ISSUE_DEPTH-1:0] pend_valid_o,
+    output logic [ LSU_INSN_W-1:0] pend_entry_o[ISSUE_DEPTH],
+    output logic [      LineW-1:0] pend_low_o  [ISSUE_DEPTH],
+    output logic [      LineW-1:0] pend_high_o [ISSUE_DEPTH],
+
+    // Bursts awaiting responses, and whether their store has completed
+    output logic [AXI_MAX_WRITES-1:0] burst_valid_o,
+    output logic [AXI_MAX_WRITES-1:0] burst_done_o,
+    output logic [    LSU_INSN_W-1:0] burst_entry_o[AXI_MAX_WRITES],
+    output logic [         PageW-1:0] burst_page_o [AXI_MAX_WRITES],
+    output logic [      LineOffW-1:0] burst_first_o[AXI_MAX_WRITES],
+    output logic [      LineOffW-1:0] burst_last_o [AXI_MAX_WRITES],
 
     // First move and completion
     output logic              move_req_o,
@@ -112,11 +120,9 @@ module mvu_lsu_store
 
   // Store table, program order
   logic [LSU_INSNS-1:0] sq_valid_q, sq_dead_q, sq_closed_q, sq_issued_q, sq_moved_q;
-  logic [LSU_INSNS-1:0] sq_has_range_q;
   logic [SLOT_W-1:0] sq_slot_q[LSU_INSNS];
   logic [LSU_TAG_W-1:0] sq_tag_q[LSU_INSNS];
   logic [LSU_INSNS-1:0] sq_older_q[LSU_INSNS];
-  logic [PADDR_W-1:0] sq_low_q[LSU_INSNS], sq_high_q[LSU_INSNS];
   logic [RunPtrW-1:0] sq_runs_q[LSU_INSNS];
   logic [EntryPtrW-1:0] sq_head_q, sq_tail_q;
   logic [LSU_TAG_W-1:0] tag_q;
@@ -372,70 +378,68 @@ module mvu_lsu_store
 
   assign head_line = line_bypass_q ? line_written_q : line_read_data;
 
-  // Spans of completed stores still owed responses, for the younger loads. A
-  // completing store's range joins the newer of two spans, which keeps the ring
-  // position behind its last burst and empties once the responses reach it.
-  // Waiting on a completed store never deadlocks because it needs nothing more
-  // to finish.
-  logic [WRITE_SPANS-1:0] span_used_q, span_used_next;
-  logic [BurstIdxW:0] span_mark_q[WRITE_SPANS];
-  logic [PADDR_W-1:0] span_low_q[WRITE_SPANS], span_high_q[WRITE_SPANS];
-  logic span_new_q, span_old;
-  logic span_add;
-
-  // Pending responses per store
-  logic [LSU_INSNS-1:0] sq_pending_q, sq_acked;
-  logic [BurstIdxW:0] sq_mark_q[LSU_INSNS];
-
-  always_comb begin
-    for (int index = 0; index < LSU_INSNS; index++) begin
-      sq_acked[index] = b_take && wb_head_q + 1'b1 == sq_mark_q[index];
-    end
-  end
-
-  assign span_old = !span_new_q;
-  assign span_add = entry_free_live && sq_has_range_q[head_entry] &&
-      sq_pending_q[head_entry] && !sq_acked[head_entry];
-
-  always_comb begin
-    for (int index = 0; index < WRITE_SPANS; index++) begin
-      span_used_next[index] = span_used_q[index] &&
-          !(b_take && wb_head_q + 1'b1 == span_mark_q[index]);
-    end
-    if (span_add) begin
-      span_used_next[span_new_q] = 1'b1;
-    end
-  end
+  // Burst records for the load ordering check. Every burst stays inside one
+  // 4 KiB page, so its page and line range say exactly which lines it writes.
+  // A burst is done once its store has completed, and the loads then wait on
+  // it whatever their age. Waiting on a completed store never deadlocks
+  // because it needs nothing more to finish.
+  logic [AXI_MAX_WRITES-1:0] burst_done_q;
+  entry_t burst_entry_q[AXI_MAX_WRITES];
+  logic [PageW-1:0] burst_page_q[AXI_MAX_WRITES];
+  logic [LineOffW-1:0] burst_first_q[AXI_MAX_WRITES], burst_last_q[AXI_MAX_WRITES];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      span_new_q  <= 1'b0;
-      span_used_q <= '0;
-      for (int index = 0; index < WRITE_SPANS; index++) begin
-        span_mark_q[index] <= '0;
-        span_low_q[index]  <= '0;
-        span_high_q[index] <= '0;
-      end
+      burst_done_q <= '0;
     end else begin
-      span_used_q <= span_used_next;
-      if (!span_used_next[span_old] && span_used_next[span_new_q]) begin
-        span_new_q <= span_old;
+      for (int index = 0; index < AXI_MAX_WRITES; index++) begin
+        if (entry_free_live && burst_entry_q[index] == head_entry) begin
+          burst_done_q[index] <= 1'b1;
+        end
       end
-      if (span_add) begin
-        span_mark_q[span_new_q] <= sq_mark_q[head_entry];
-        if (!span_used_q[span_new_q] || sq_low_q[head_entry] < span_low_q[span_new_q]) begin
-          span_low_q[span_new_q] <= sq_low_q[head_entry];
-        end
-        if (!span_used_q[span_new_q] || sq_high_q[head_entry] > span_high_q[span_new_q]) begin
-          span_high_q[span_new_q] <= sq_high_q[head_entry];
-        end
+      if (aw_issue) begin
+        burst_done_q[wb_tail_q[BurstIdxW-1:0]] <= 1'b0;
       end
     end
   end
 
-  assign span_valid_o = span_used_q;
-  assign span_low_o = span_low_q;
-  assign span_high_o = span_high_q;
+  always_ff @(posedge clk_i) begin
+    if (aw_issue) begin
+      burst_entry_q[wb_tail_q[BurstIdxW-1:0]] <= aw_entry;
+      burst_page_q[wb_tail_q[BurstIdxW-1:0]]  <= aw_addr[PADDR_W-1:AXI_BOUNDARY_W];
+      burst_first_q[wb_tail_q[BurstIdxW-1:0]] <= aw_addr[AXI_BOUNDARY_W-1:5];
+      burst_last_q[wb_tail_q[BurstIdxW-1:0]] <=
+          aw_addr[AXI_BOUNDARY_W-1:5] + LineOffW'(aw_len - 1'b1);
+    end
+  end
+
+  assign burst_valid_o = wb_valid_q;
+  assign burst_done_o  = burst_done_q;
+  assign burst_entry_o = burst_entry_q;
+  assign burst_page_o  = burst_page_q;
+  assign burst_first_o = burst_first_q;
+  assign burst_last_o  = burst_last_q;
+
+  // Runs still to be cut into bursts. The run being cut shows only its rest.
+  logic [IssuePtrW-1:0] pend_count;
+
+  assign pend_count = issue_tail_q - run_aw_q;
+
+  always_comb begin
+    for (int index = 0; index < ISSUE_DEPTH; index++) begin
+      issue_idx_t place;
+      place = issue_idx_t'(index) - aw_idx;
+      pend_valid_o[index] = IssuePtrW'(place) < pend_count && issue_q[index].nbytes != '0 &&
+          !sq_dead_q[issue_entry_q[index]];
+      pend_entry_o[index] = issue_entry_q[index];
+      pend_low_o[index] = issue_q[index].addr[PADDR_W-1:5];
+      if (issue_idx_t'(index) == aw_idx && aw_started_q) begin
+        pend_low_o[index] = aw_next_q[PADDR_W-1:5];
+      end
+      pend_high_o[index] = LineW'((issue_q[index].addr +
+          PADDR_W'(issue_q[index].nbytes) - 1'b1) >> 5);
+    end
+  end
 
   // In-order responses on id 0
   assign axi_b_ready_o = rst_ni;
@@ -464,22 +468,16 @@ module mvu_lsu_store
       sq_closed_q <= '0;
       sq_issued_q <= '0;
       sq_moved_q <= '0;
-      sq_has_range_q <= '0;
       sq_head_q <= '0;
       sq_tail_q <= '0;
-      sq_pending_q <= '0;
       tag_q <= '0;
       for (int index = 0; index < LSU_INSNS; index++) begin
-        sq_mark_q[index]  <= '0;
         sq_slot_q[index]  <= '0;
         sq_tag_q[index]   <= '0;
         sq_older_q[index] <= '0;
-        sq_low_q[index]   <= '0;
-        sq_high_q[index]  <= '0;
         sq_runs_q[index]  <= '0;
       end
     end else begin
-      sq_pending_q <= sq_pending_q & ~sq_acked;
       for (int index = 0; index < LSU_INSNS; index++) begin
         sq_older_q[index] <= sq_older_q[index] & ld_valid_i;
         if (sq_valid_q[index] && flush_i.valid && flush_i.slots[sq_slot_q[index]]) begin
@@ -496,8 +494,6 @@ module mvu_lsu_store
           sq_dead_q[tail_entry] <= 1'b0;
           sq_issued_q[tail_entry] <= 1'b0;
           sq_moved_q[tail_entry] <= 1'b0;
-          sq_has_range_q[tail_entry] <= 1'b0;
-          sq_pending_q[tail_entry] <= 1'b0;
           sq_slot_q[tail_entry] <= run_i.slot;
           sq_tag_q[tail_entry] <= tag_q;
           sq_older_q[tail_entry] <= ld_valid_i;
@@ -505,22 +501,8 @@ module mvu_lsu_store
           tag_q <= tag_q + 1'b1;
         end
         sq_closed_q[push_entry] <= run_i.last;
-        if (run_i.nbytes != '0) begin
-          sq_has_range_q[push_entry] <= 1'b1;
-          if (run_i.first || !sq_has_range_q[push_entry] || run_i.addr < sq_low_q[push_entry]) begin
-            sq_low_q[push_entry] <= run_i.addr;
-          end
-          if (run_i.first || !sq_has_range_q[push_entry] ||
-              run_i.addr + PADDR_W'(run_i.nbytes) - 1'b1 > sq_high_q[push_entry]) begin
-            sq_high_q[push_entry] <= run_i.addr + PADDR_W'(run_i.nbytes) - 1'b1;
-          end
-        end
       end
 
-      if (aw_issue) begin
-        sq_pending_q[aw_entry] <= 1'b1;
-        sq_mark_q[aw_entry] <= wb_tail_q + 1'b1;
-      end
       if (aw_issue && aw_needs_move) begin
         sq_moved_q[aw_entry] <= 1'b1;
       end
@@ -658,20 +640,19 @@ module mvu_lsu_store
   assign axi_aw_valid_o = aw_valid_q;
   assign axi_aw_o = aw_q;
 
-  // Load side ordering view
-  always_comb begin
-    for (int index = 0; index < LSU_INSNS; index++) begin
-      st_valid_o[index] = sq_valid_q[index];
-      st_busy_o[index]  = sq_valid_q[index] && !sq_dead_q[index] && sq_has_range_q[index];
-      st_low_o[index]   = sq_low_q[index];
-      st_high_o[index]  = sq_high_q[index];
-    end
-  end
+  assign st_valid_o = sq_valid_q;
 
   assign idle_o = sq_valid_q == '0 && writes_out_q == '0 && !aw_valid_q && beat_idle &&
       issue_tail_q == issue_head_q && !sd_rq_valid_q;
 
   logic [LSU_INSNS-1:0] flushed_entries;
+  logic [AXI_MAX_WRITES-1:0] burst_owner_valid;
+
+  always_comb begin
+    for (int index = 0; index < AXI_MAX_WRITES; index++) begin
+      burst_owner_valid[index] = sq_valid_q[burst_entry_q[index]];
+    end
+  end
 
   always_comb begin
     for (int index = 0; index < LSU_INSNS; index++) begin
@@ -692,11 +673,8 @@ module mvu_lsu_store
               rst_ni)
   `MVU_ASSERT(SingleWriteId, axi_b_valid_i |-> axi_b_i.id == '0, clk_i, rst_ni)
   `MVU_ASSERT(BurstsInRing, wb_tail_q - wb_head_q == (BurstIdxW + 1)'(writes_out_q), clk_i, rst_ni)
-  `MVU_ASSERT(
-      SpanMarkInRing,
-      span_used_q[0] |-> (BurstIdxW + 1)'(span_mark_q[0] - wb_head_q) <= (BurstIdxW + 1)'(wb_tail_q - wb_head_q),
-      clk_i, rst_ni)
-  `MVU_ASSERT_INIT(TwoSpans, WRITE_SPANS == 2)
+  `MVU_ASSERT(OpenBurstHasStore, (wb_valid_q & ~burst_done_q & ~burst_owner_valid) == '0, clk_i,
+              rst_ni)
   `MVU_ASSERT(OpenRunHasEntry,
               run_push && !run_i.first |-> sq_valid_q[open_entry] && !sq_closed_q[open_entry],
               clk_i, rst_ni)

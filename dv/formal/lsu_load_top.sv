@@ -54,15 +54,25 @@ module lsu_load_top
   axi_r_t r_beat;
   logic [LSU_INSNS-1:0] ld_valid, ld_busy;
   logic [PADDR_W-1:0] ld_low[LSU_INSNS], ld_high[LSU_INSNS];
-  logic [PADDR_W-1:0] st_none[LSU_INSNS];
-  logic [PADDR_W-1:0] span_none[2];
+  logic [LSU_INSN_W-1:0] entry_none[AXI_MAX_WRITES];
+  logic [LSU_INSN_W-1:0] run_entry_none[ISSUE_DEPTH];
+  logic [PADDR_W-6:0] line_none[ISSUE_DEPTH];
+  logic [PADDR_W-AXI_BOUNDARY_W-1:0] page_none[AXI_MAX_WRITES];
+  logic [AXI_BOUNDARY_W-6:0] offset_none[AXI_MAX_WRITES];
   logic err_valid, idle;
   logic [PADDR_W-1:0] err_addr;
   logic move_grant, cpl_grant;
 
   always_comb begin
-    for (int index = 0; index < LSU_INSNS; index++) st_none[index] = '0;
-    for (int index = 0; index < 2; index++) span_none[index] = '0;
+    for (int index = 0; index < ISSUE_DEPTH; index++) begin
+      run_entry_none[index] = '0;
+      line_none[index] = '0;
+    end
+    for (int index = 0; index < AXI_MAX_WRITES; index++) begin
+      entry_none[index]  = '0;
+      page_none[index]   = '0;
+      offset_none[index] = '0;
+    end
   end
 
   assign move_grant = move_req && move_gate && !flush.valid;
@@ -74,7 +84,7 @@ module lsu_load_top
       .ISSUE_DEPTH(ISSUE_DEPTH),
       .PERM_DEPTH (PERM_DEPTH),
       .MAX_BEATS  (MAX_BEATS),
-      .WRITE_SPANS(2)
+      .STORE_RUNS (ISSUE_DEPTH)
   ) u_load (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -84,12 +94,16 @@ module lsu_load_top
       .run_ready_o    (run_ready),
       .run_i          (run),
       .st_valid_i     ('0),
-      .st_busy_i      ('0),
-      .st_low_i       (st_none),
-      .st_high_i      (st_none),
-      .span_valid_i   ('0),
-      .span_low_i     (span_none),
-      .span_high_i    (span_none),
+      .pend_valid_i   ('0),
+      .pend_entry_i   (run_entry_none),
+      .pend_low_i     (line_none),
+      .pend_high_i    (line_none),
+      .burst_valid_i  ('0),
+      .burst_done_i   ('0),
+      .burst_entry_i  (entry_none),
+      .burst_page_i   (page_none),
+      .burst_first_i  (offset_none),
+      .burst_last_i   (offset_none),
       .ld_valid_o     (ld_valid),
       .ld_busy_o      (ld_busy),
       .ld_low_o       (ld_low),

@@ -45,11 +45,15 @@ module lsu_store_top
   axi_aw_t aw;
   axi_w_t  w;
   axi_b_t  b;
-  logic [LSU_INSNS-1:0] st_valid, st_busy;
-  logic [PADDR_W-1:0] st_low[LSU_INSNS], st_high[LSU_INSNS];
+  logic [LSU_INSNS-1:0] st_valid;
   logic [PADDR_W-1:0] ld_none[LSU_INSNS];
-  logic [1:0] span_valid;
-  logic [PADDR_W-1:0] span_low[2], span_high[2];
+  logic [ISSUE_DEPTH-1:0] pend_valid;
+  logic [LSU_INSN_W-1:0] pend_entry[ISSUE_DEPTH];
+  logic [PADDR_W-6:0] pend_low[ISSUE_DEPTH], pend_high[ISSUE_DEPTH];
+  logic [AXI_MAX_WRITES-1:0] burst_valid, burst_done;
+  logic [LSU_INSN_W-1:0] burst_entry[AXI_MAX_WRITES];
+  logic [PADDR_W-AXI_BOUNDARY_W-1:0] burst_page[AXI_MAX_WRITES];
+  logic [AXI_BOUNDARY_W-6:0] burst_first[AXI_MAX_WRITES], burst_last[AXI_MAX_WRITES];
   logic err_valid, idle;
   logic [PADDR_W-1:0] err_addr;
   logic move_grant, cpl_grant;
@@ -68,8 +72,7 @@ module lsu_store_top
   mvu_lsu_store #(
       .RUN_DEPTH  (RUN_DEPTH),
       .ISSUE_DEPTH(ISSUE_DEPTH),
-      .MAX_BEATS  (MAX_BEATS),
-      .WRITE_SPANS(2)
+      .MAX_BEATS  (MAX_BEATS)
   ) u_store (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -83,12 +86,16 @@ module lsu_store_top
       .ld_low_i       (ld_none),
       .ld_high_i      (ld_none),
       .st_valid_o     (st_valid),
-      .st_busy_o      (st_busy),
-      .st_low_o       (st_low),
-      .st_high_o      (st_high),
-      .span_valid_o   (span_valid),
-      .span_low_o     (span_low),
-      .span_high_o    (span_high),
+      .pend_valid_o   (pend_valid),
+      .pend_entry_o   (pend_entry),
+      .pend_low_o     (pend_low),
+      .pend_high_o    (pend_high),
+      .burst_valid_o  (burst_valid),
+      .burst_done_o   (burst_done),
+      .burst_entry_o  (burst_entry),
+      .burst_page_o   (burst_page),
+      .burst_first_o  (burst_first),
+      .burst_last_o   (burst_last),
       .move_req_o     (move_req),
       .move_slot_o    (move_slot),
       .move_grant_i   (move_grant),

@@ -1338,10 +1338,11 @@ module tb_lsu
     $display("  store side: entries %b, runs %0d, writes out %0d, data idle %0b",
              u_data.u_store.sq_valid_q, u_data.u_store.run_count, u_data.u_store.writes_out_q,
              data_idle);
-    for (int index = 0; index < 2; index++) begin
-      if (u_data.u_store.span_used_q[index]) begin
-        $display("  completed stores awaiting responses: bytes %h to %h",
-                 u_data.u_store.span_low_q[index], u_data.u_store.span_high_q[index]);
+    for (int index = 0; index < AXI_MAX_WRITES; index++) begin
+      if (u_data.u_store.wb_valid_q[index] && u_data.u_store.burst_done_q[index]) begin
+        $display("  completed store burst awaiting its response: page %h lines %0d to %0d",
+                 u_data.u_store.burst_page_q[index], u_data.u_store.burst_first_q[index],
+                 u_data.u_store.burst_last_q[index]);
       end
     end
     if (u_data.u_load.u_read.ar_active && !u_data.u_load.u_read.order_ok) begin
@@ -2016,6 +2017,14 @@ module tb_lsu
         run_segment_layout();
         return;
       end
+      "bandwidth_frames": begin
+        run_bandwidth_frames();
+        return;
+      end
+      "order_frames": begin
+        run_order_frames();
+        return;
+      end
       default: fail({"unknown test ", test_name});
     endcase
     if ($test$plusargs("show_prog")) begin
@@ -2268,6 +2277,171 @@ module tb_lsu
     end
     $display("segment layout: %0d of %0d cases off the layout", missed, cases);
     if (missed != 0) fail("unit-stride segment beats, bursts or register writes off the layout");
+  endtask
+
+  // Copy bandwidth and load ordering on 4 KiB frames of our own choosing.
+  // Source and destination pages are interleaved frame by frame, or scattered
+  // over the whole physical space, and the rate is taken over the middle 80
+  // percent of the beats of each channel.
+  localparam longint unsigned VaFrames = 64'h0000_0000_6000_0000;
+  localparam longint unsigned FrameBase = 64'h9_0000;
+
+  bit frame_log = 0;
+  int unsigned r_beat_cycles[$], w_beat_cycles[$];
+  int unsigned ar_cycle_of[longint unsigned];
+  longint unsigned aw_order[$];
+  int unsigned b_cycle_of[longint unsigned];
+
+  always @(posedge clk) begin
+    if (frame_log && rst_n) begin
+      if (r_valid && r_ready) r_beat_cycles.push_back(cycle);
+      if (w_valid && w_ready) w_beat_cycles.push_back(cycle);
+      if (ar_valid && ar_ready && !ar_cycle_of.exists(ar.addr)) ar_cycle_of[ar.addr] = cycle;
+      if (aw_valid && aw_ready) aw_order.push_back(aw.addr);
+      if (b_valid && b_ready) b_cycle_of[aw_order.pop_front()] = cycle;
+    end
+  end
+
+  function automatic real middle_rate(int unsigned beat_cycles[$]);
+    int unsigned low, high;
+    if (beat_cycles.size() < 20) return 0.0;
+    low  = beat_cycles.size() / 10;
+    high = beat_cycles.size() - 1 - beat_cycles.size() / 10;
+    return 100.0 * real'(high - low) / real'(beat_cycles[high] - beat_cycles[low]);
+  endfunction
+
+  function automatic longint unsigned random_frame();
+    return (64'(rnd(32'h1000_0000)) << 8 | 64'(rnd(256))) & 64'hf_ffff_ffff;
+  endfunction
+
+  // vle64/vse64 at LMUL 8 against a fixed 40-cycle memory
+  task automatic run_bandwidth_frames();
+    int unsigned iterations, target_pct, offset, pages;
+    string placement;
+    real read_pct, write_pct;
+    longint unsigned used[longint unsigned];
+    iterations = 64;
+    pages = iterations * 512 / 4096 + 1;
+    if (!$value$plusargs("bw_target_pct=%d", target_pct)) target_pct = 80;
+    if (!$value$plusargs("bw_offset=%d", offset)) offset = 0;
+    if (!$value$plusargs("frames=%s", placement)) placement = "interleaved";
+    fixed_memory = 1;
+    ready_percent = 100;
+    rq_ready_percent = 100;
+    dispatch_percent = 100;
+    vrf_lat_max = 0;
+    tlb_lat_max = 0;
+
+    for (int page = 0; page < int'(pages); page++) begin
+      longint unsigned source, destination;
+      if (placement == "interleaved") begin
+        source = FrameBase + 64'(2 * page);
+        destination = source + 1;
+      end else if (placement == "scattered") begin
+        do source = random_frame(); while (used.exists(source));
+        used[source] = 1;
+        do destination = random_frame(); while (used.exists(destination));
+        used[destination] = 1;
+      end else begin
+        fail({"unknown frame placement ", placement});
+      end
+      map4k[(VaFrames>>12)+page] = '{source, TLB_OK};
+      map4k[(VaFrames>>12)+64'(pages)+page] = '{destination, TLB_OK};
+    end
+
+    for (int index = 0; index < int'(iterations); index++) begin
+      int vd;
+      longint unsigned at;
+      vd = 8 * (1 + index % 3);
+      at = 64'(offset) + 64'(index * 512);
+      prog.push_back(make_insn(0, OP_NORMAL, 3, 8, vd, VaFrames + at, 64, 0, 1));
+      prog.push_back(make_insn(1, OP_NORMAL, 3, 8, vd, VaFrames + 64'(pages) * 4096 + at, 64, 0, 1));
+    end
+    frame_log = 1;
+    run_program(100000);
+    frame_log = 0;
+
+    read_pct  = middle_rate(r_beat_cycles);
+    write_pct = middle_rate(w_beat_cycles);
+    $display("copy on %s frames, offset %0d: read %0.1f%%, write %0.1f%% of 32 bytes per cycle",
+             placement, offset, read_pct, write_pct);
+    if (r_beat_cycles.size() != iterations * 16 || w_beat_cycles.size() != iterations * 16) begin
+      fail($sformatf("copy moved %0d read and %0d write beats, expected %0d each",
+                     r_beat_cycles.size(), w_beat_cycles.size(), iterations * 16));
+    end
+    if (read_pct < real'(target_pct) || write_pct < real'(target_pct)) begin
+      fail($sformatf("copy bandwidth below %0d%% of 32 bytes per cycle", target_pct));
+    end
+  endtask
+
+  // Two stores complete and wait long for their responses on frames F and
+  // F + 2. Loads of frame F + 1 and of other lines of frame F must not wait
+  // for them, and loads of the bytes they wrote must.
+  typedef struct {
+    longint unsigned va;
+    longint unsigned line;
+    bit              store;
+    int              wait_for;
+  } access_t;
+
+  task automatic run_order_frames();
+    access_t accesses[$];
+    int unsigned first_response;
+
+    fixed_memory = 1;
+    fixed_latency = 20;
+    b_extra = 300;
+    ready_percent = 100;
+    rq_ready_percent = 100;
+    dispatch_percent = 100;
+    tlb_lat_max = 0;
+    for (int page = 0; page < 3; page++) begin
+      map4k[(VaFrames>>12)+page] = '{FrameBase + 64'(page), TLB_OK};
+    end
+
+    accesses.push_back('{VaFrames + 64'h0100, FrameBase << 12 | 64'h100, 1, -1});
+    accesses.push_back('{VaFrames + 64'h2100, (FrameBase + 2) << 12 | 64'h100, 1, -1});
+    accesses.push_back('{VaFrames + 64'h1100, (FrameBase + 1) << 12 | 64'h100, 0, -1});
+    accesses.push_back('{VaFrames + 64'h0800, FrameBase << 12 | 64'h800, 0, -1});
+    accesses.push_back('{VaFrames + 64'h2000, (FrameBase + 2) << 12, 0, -1});
+    accesses.push_back('{VaFrames + 64'h0100, FrameBase << 12 | 64'h100, 0, 0});
+    accesses.push_back('{VaFrames + 64'h2120, (FrameBase + 2) << 12 | 64'h120, 0, 1});
+    foreach (accesses[index]) begin
+      prog.push_back(make_insn(accesses[index].store, OP_NORMAL, 3, 1, 8 + index,
+                               accesses[index].va, 8, 0, 1));
+    end
+    frame_log = 1;
+    run_program(20000);
+    frame_log = 0;
+
+    first_response = '1;
+    foreach (b_cycle_of[addr]) begin
+      if (b_cycle_of[addr] < first_response) first_response = b_cycle_of[addr];
+    end
+    foreach (accesses[index]) begin
+      longint unsigned line, written;
+      if (accesses[index].store) continue;
+      line = accesses[index].line;
+      if (!ar_cycle_of.exists(line)) begin
+        fail($sformatf("load %0d never read %h", index, line));
+        continue;
+      end
+      $display("load %0d reads %h at cycle %0d, first write response at %0d", index, line,
+               ar_cycle_of[line], first_response);
+      if (accesses[index].wait_for < 0) begin
+        if (ar_cycle_of[line] >= first_response) begin
+          fail($sformatf("load %0d of %h waited for write responses of other lines", index, line));
+        end
+      end else begin
+        written = accesses[accesses[index].wait_for].line;
+        if (!b_cycle_of.exists(written)) begin
+          fail($sformatf("store %0d got no response", accesses[index].wait_for));
+        end else if (ar_cycle_of[line] <= b_cycle_of[written]) begin
+          fail($sformatf("load %0d of %h read before the response of store %0d", index, line,
+                         accesses[index].wait_for));
+        end
+      end
+    end
   endtask
 
   initial begin

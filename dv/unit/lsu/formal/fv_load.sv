@@ -44,8 +44,11 @@ module fv_load
   axi_ar_t ar;
   logic [LSU_INSNS-1:0] ld_valid, ld_busy;
   logic [PADDR_W-1:0] ld_low[LSU_INSNS], ld_high[LSU_INSNS];
-  logic [PADDR_W-1:0] st_zero[LSU_INSNS];
-  logic [PADDR_W-1:0] span_zero[2];
+  logic [LSU_INSN_W-1:0] entry_zero[AXI_MAX_WRITES];
+  logic [LSU_INSN_W-1:0] run_entry_zero[ISSUE_DEPTH];
+  logic [PADDR_W-6:0] line_zero[ISSUE_DEPTH];
+  logic [PADDR_W-AXI_BOUNDARY_W-1:0] page_zero[AXI_MAX_WRITES];
+  logic [AXI_BOUNDARY_W-6:0] offset_zero[AXI_MAX_WRITES];
   logic err_valid, idle;
   axi_r_t r_beat;
 
@@ -57,8 +60,15 @@ module fv_load
   logic [PADDR_W-1:0] err_addr;
 
   always_comb begin
-    for (int index = 0; index < LSU_INSNS; index++) st_zero[index] = '0;
-    for (int index = 0; index < 2; index++) span_zero[index] = '0;
+    for (int index = 0; index < ISSUE_DEPTH; index++) begin
+      run_entry_zero[index] = '0;
+      line_zero[index] = '0;
+    end
+    for (int index = 0; index < AXI_MAX_WRITES; index++) begin
+      entry_zero[index]  = '0;
+      page_zero[index]   = '0;
+      offset_zero[index] = '0;
+    end
   end
 
   mvu_lsu_load #(
@@ -67,7 +77,7 @@ module fv_load
       .ISSUE_DEPTH(ISSUE_DEPTH),
       .PERM_DEPTH (PERM_DEPTH),
       .MAX_BEATS  (MAX_BEATS),
-      .WRITE_SPANS(2)
+      .STORE_RUNS (ISSUE_DEPTH)
   ) u_load (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
@@ -77,12 +87,16 @@ module fv_load
       .run_ready_o    (run_ready),
       .run_i          (run_any),
       .st_valid_i     ('0),
-      .st_busy_i      ('0),
-      .st_low_i       (st_zero),
-      .st_high_i      (st_zero),
-      .span_valid_i   ('0),
-      .span_low_i     (span_zero),
-      .span_high_i    (span_zero),
+      .pend_valid_i   ('0),
+      .pend_entry_i   (run_entry_zero),
+      .pend_low_i     (line_zero),
+      .pend_high_i    (line_zero),
+      .burst_valid_i  ('0),
+      .burst_done_i   ('0),
+      .burst_entry_i  (entry_zero),
+      .burst_page_i   (page_zero),
+      .burst_first_i  (offset_zero),
+      .burst_last_i   (offset_zero),
       .ld_valid_o     (ld_valid),
       .ld_busy_o      (ld_busy),
       .ld_low_o       (ld_low),
