@@ -2374,9 +2374,11 @@ module tb_lsu
     end
   endtask
 
-  // Two stores complete and wait long for their responses on frames F and
-  // F + 2. Loads of frame F + 1 and of other lines of frame F must not wait
-  // for them, and loads of the bytes they wrote must.
+  // Stores to frames F + 4, F and F + 2 complete and wait long for their
+  // responses. Loads of frame F + 1 and of other lines of frames F and F + 2
+  // must not wait for them, and loads of the bytes they wrote must. Four long
+  // loads from frame F + 3 fill the reorder buffer first, so the later loads
+  // decide their reads only after the stores have completed.
   typedef struct {
     longint unsigned va;
     longint unsigned line;
@@ -2389,23 +2391,28 @@ module tb_lsu
     int unsigned first_response;
 
     fixed_memory = 1;
-    fixed_latency = 20;
+    fixed_latency = 60;
     b_extra = 300;
     ready_percent = 100;
     rq_ready_percent = 100;
     dispatch_percent = 100;
     tlb_lat_max = 0;
-    for (int page = 0; page < 3; page++) begin
+    for (int page = 0; page < 5; page++) begin
       map4k[(VaFrames>>12)+page] = '{FrameBase + 64'(page), TLB_OK};
     end
+    for (int index = 0; index < 4; index++) begin
+      prog.push_back(make_insn(0, OP_NORMAL, 3, 8, 16 + 8 * (index % 2),
+                               VaFrames + 64'h3000 + 64'(index * 512), 64, 0, 1));
+    end
 
+    accesses.push_back('{VaFrames + 64'h4100, (FrameBase + 4) << 12 | 64'h100, 1, -1});
     accesses.push_back('{VaFrames + 64'h0100, FrameBase << 12 | 64'h100, 1, -1});
     accesses.push_back('{VaFrames + 64'h2100, (FrameBase + 2) << 12 | 64'h100, 1, -1});
     accesses.push_back('{VaFrames + 64'h1100, (FrameBase + 1) << 12 | 64'h100, 0, -1});
     accesses.push_back('{VaFrames + 64'h0800, FrameBase << 12 | 64'h800, 0, -1});
     accesses.push_back('{VaFrames + 64'h2000, (FrameBase + 2) << 12, 0, -1});
-    accesses.push_back('{VaFrames + 64'h0100, FrameBase << 12 | 64'h100, 0, 0});
-    accesses.push_back('{VaFrames + 64'h2120, (FrameBase + 2) << 12 | 64'h120, 0, 1});
+    accesses.push_back('{VaFrames + 64'h0100, FrameBase << 12 | 64'h100, 0, 1});
+    accesses.push_back('{VaFrames + 64'h2120, (FrameBase + 2) << 12 | 64'h120, 0, 2});
     foreach (accesses[index]) begin
       prog.push_back(make_insn(accesses[index].store, OP_NORMAL, 3, 1, 8 + index,
                                accesses[index].va, 8, 0, 1));
