@@ -94,7 +94,6 @@ module mvu_lsu_data
     output logic idle_o
 );
 
-  localparam int unsigned LineW = PADDR_W - 5;
   localparam int unsigned PageW = PADDR_W - AXI_BOUNDARY_W;
   localparam int unsigned LineOffW = AXI_BOUNDARY_W - 5;
 
@@ -200,9 +199,10 @@ module mvu_lsu_data
   // Cross ordering views
   logic [LSU_INSNS-1:0] load_valid, load_busy, store_valid;
   logic [PADDR_W-1:0] load_low[LSU_INSNS], load_high[LSU_INSNS];
-  logic [STORE_ISSUE_DEPTH-1:0] pend_valid;
+  logic [STORE_ISSUE_DEPTH-1:0] pend_valid, pend_cross;
   logic [LSU_INSN_W-1:0] pend_entry[STORE_ISSUE_DEPTH];
-  logic [LineW-1:0] pend_low[STORE_ISSUE_DEPTH], pend_high[STORE_ISSUE_DEPTH];
+  logic [PageW-1:0] pend_page[STORE_ISSUE_DEPTH];
+  logic [LineOffW-1:0] pend_first[STORE_ISSUE_DEPTH], pend_last[STORE_ISSUE_DEPTH];
   logic [AXI_MAX_WRITES-1:0] burst_valid, burst_done;
   logic [LSU_INSN_W-1:0] burst_entry[AXI_MAX_WRITES];
   logic [PageW-1:0] burst_page[AXI_MAX_WRITES];
@@ -233,9 +233,11 @@ module mvu_lsu_data
       .run_i          (run),
       .st_valid_i     (store_valid),
       .pend_valid_i   (pend_valid),
+      .pend_cross_i   (pend_cross),
       .pend_entry_i   (pend_entry),
-      .pend_low_i     (pend_low),
-      .pend_high_i    (pend_high),
+      .pend_page_i    (pend_page),
+      .pend_first_i   (pend_first),
+      .pend_last_i    (pend_last),
       .burst_valid_i  (burst_valid),
       .burst_done_i   (burst_done),
       .burst_entry_i  (burst_entry),
@@ -290,9 +292,11 @@ module mvu_lsu_data
       .ld_high_i      (load_high),
       .st_valid_o     (store_valid),
       .pend_valid_o   (pend_valid),
+      .pend_cross_o   (pend_cross),
       .pend_entry_o   (pend_entry),
-      .pend_low_o     (pend_low),
-      .pend_high_o    (pend_high),
+      .pend_page_o    (pend_page),
+      .pend_first_o   (pend_first),
+      .pend_last_o    (pend_last),
       .burst_valid_o  (burst_valid),
       .burst_done_o   (burst_done),
       .burst_entry_o  (burst_entry),

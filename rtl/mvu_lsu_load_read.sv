@@ -19,7 +19,6 @@ module mvu_lsu_load_read
     localparam int unsigned RobIdxW = $clog2(ROB_DEPTH),
     localparam int unsigned RunIdxW = $clog2(RUN_DEPTH),
     localparam int unsigned IssuePtrW = $clog2(ISSUE_DEPTH) + 1,
-    localparam int unsigned LineW = PADDR_W - 5,
     localparam int unsigned PageW = PADDR_W - AXI_BOUNDARY_W,
     localparam int unsigned LineOffW = AXI_BOUNDARY_W - 5
 ) (
@@ -56,9 +55,11 @@ module mvu_lsu_load_read
 
     // Store side, for ordering
     input logic [    STORE_RUNS-1:0] pend_valid_i,
+    input logic [    STORE_RUNS-1:0] pend_cross_i,
     input logic [    LSU_INSN_W-1:0] pend_entry_i [    STORE_RUNS],
-    input logic [         LineW-1:0] pend_low_i   [    STORE_RUNS],
-    input logic [         LineW-1:0] pend_high_i  [    STORE_RUNS],
+    input logic [         PageW-1:0] pend_page_i  [    STORE_RUNS],
+    input logic [      LineOffW-1:0] pend_first_i [    STORE_RUNS],
+    input logic [      LineOffW-1:0] pend_last_i  [    STORE_RUNS],
     input logic [AXI_MAX_WRITES-1:0] burst_valid_i,
     input logic [AXI_MAX_WRITES-1:0] burst_done_i,
     input logic [    LSU_INSN_W-1:0] burst_entry_i[AXI_MAX_WRITES],
@@ -90,6 +91,8 @@ module mvu_lsu_load_read
   localparam int unsigned RobCountW = RobIdxW + 1;
   localparam int unsigned IssueIdxW = $clog2(ISSUE_DEPTH);
   localparam int unsigned IdCountW = $clog2(MAX_BEATS);
+  localparam int unsigned LineW = PADDR_W - 5;
+  localparam int unsigned HugeLowW = HUGE_OFFSET_W - AXI_BOUNDARY_W;
 
   typedef logic [RunIdxW-1:0] run_idx_t;
   typedef logic [IssueIdxW-1:0] issue_idx_t;
@@ -198,11 +201,20 @@ module mvu_lsu_load_read
   // because a younger store cannot write the bytes of this load before it has
   // all its data. We check whole lines because a later run of the load may take
   // its bytes from this read.
+  // A pending run that goes on into the next page stays in its huge page, so
+  // that page differs from its own in the low page bits only.
   always_comb begin
     order_ok = 1'b1;
     for (int index = 0; index < STORE_RUNS; index++) begin
+      logic huge_same, own_page, next_page;
+      huge_same = ar_page[PageW-1:HugeLowW] == pend_page_i[index][PageW-1:HugeLowW];
+      own_page = huge_same && ar_page[HugeLowW-1:0] == pend_page_i[index][HugeLowW-1:0] &&
+          pend_first_i[index] <= ar_last && (pend_cross_i[index] || ar_first <= pend_last_i[index]);
+      next_page = huge_same && pend_cross_i[index] &&
+          ar_page[HugeLowW-1:0] == pend_page_i[index][HugeLowW-1:0] + 1'b1 &&
+          ar_first <= pend_last_i[index];
       if (pend_valid_i[index] && entry_older_i[ar_entry][pend_entry_i[index]] &&
-          {ar_page, ar_first} <= pend_high_i[index] && pend_low_i[index] <= {ar_page, ar_last}) begin
+          (own_page || next_page)) begin
         order_ok = 1'b0;
       end
     end

@@ -13,7 +13,6 @@ module mvu_lsu_store
     parameter int unsigned RUN_DEPTH   = 16,
     parameter int unsigned ISSUE_DEPTH = 4,
     parameter int unsigned MAX_BEATS   = 16,
-    localparam int unsigned LineW = PADDR_W - 5,
     localparam int unsigned PageW = PADDR_W - AXI_BOUNDARY_W,
     localparam int unsigned LineOffW = AXI_BOUNDARY_W - 5
 ) (
@@ -37,11 +36,13 @@ module mvu_lsu_store
     input  logic [  PADDR_W-1:0] ld_high_i [LSU_INSNS],
     output logic [LSU_INSNS-1:0] st_valid_o,
 
-    // Runs not yet cut into bursts, by line
+    // Runs not yet cut into bursts, by page and lines
     output logic [ISSUE_DEPTH-1:0] pend_valid_o,
+    output logic [ISSUE_DEPTH-1:0] pend_cross_o,
     output logic [ LSU_INSN_W-1:0] pend_entry_o[ISSUE_DEPTH],
-    output logic [      LineW-1:0] pend_low_o  [ISSUE_DEPTH],
-    output logic [      LineW-1:0] pend_high_o [ISSUE_DEPTH],
+    output logic [      PageW-1:0] pend_page_o [ISSUE_DEPTH],
+    output logic [   LineOffW-1:0] pend_first_o[ISSUE_DEPTH],
+    output logic [   LineOffW-1:0] pend_last_o [ISSUE_DEPTH],
 
     // Bursts awaiting responses, and whether their store has completed
     output logic [AXI_MAX_WRITES-1:0] burst_valid_o,
@@ -421,6 +422,8 @@ module mvu_lsu_store
   assign burst_last_o  = burst_last_q;
 
   // Runs still to be cut into bursts. The run being cut shows only its rest.
+  // A run of a huge page may go on into the next 4 KiB page (cross), where
+  // it covers the lines up to its last.
   logic [IssuePtrW-1:0] pend_count;
 
   assign pend_count = issue_tail_q - run_aw_q;
@@ -428,16 +431,23 @@ module mvu_lsu_store
   always_comb begin
     for (int index = 0; index < ISSUE_DEPTH; index++) begin
       issue_idx_t place;
+      logic [PADDR_W-1:0] start;
+      logic [AXI_BOUNDARY_W:0] run_end;
       place = issue_idx_t'(index) - aw_idx;
+      start = issue_q[index].addr;
+      if (issue_idx_t'(index) == aw_idx && aw_started_q) begin
+        start = aw_next_q;
+      end
+      run_end = (AXI_BOUNDARY_W + 1)'(issue_q[index].addr[AXI_BOUNDARY_W-1:0]) +
+          (AXI_BOUNDARY_W + 1)'(issue_q[index].nbytes) - 1'b1;
       pend_valid_o[index] = IssuePtrW'(place) < pend_count && issue_q[index].nbytes != '0 &&
           !sq_dead_q[issue_entry_q[index]];
+      pend_cross_o[index] = run_end[AXI_BOUNDARY_W] &&
+          start[AXI_BOUNDARY_W] == issue_q[index].addr[AXI_BOUNDARY_W];
       pend_entry_o[index] = issue_entry_q[index];
-      pend_low_o[index] = issue_q[index].addr[PADDR_W-1:5];
-      if (issue_idx_t'(index) == aw_idx && aw_started_q) begin
-        pend_low_o[index] = aw_next_q[PADDR_W-1:5];
-      end
-      pend_high_o[index] = LineW'((issue_q[index].addr +
-          PADDR_W'(issue_q[index].nbytes) - 1'b1) >> 5);
+      pend_page_o[index] = start[PADDR_W-1:AXI_BOUNDARY_W];
+      pend_first_o[index] = start[AXI_BOUNDARY_W-1:5];
+      pend_last_o[index] = run_end[AXI_BOUNDARY_W-1:5];
     end
   end
 
@@ -675,6 +685,11 @@ module mvu_lsu_store
   `MVU_ASSERT(BurstsInRing, wb_tail_q - wb_head_q == (BurstIdxW + 1)'(writes_out_q), clk_i, rst_ni)
   `MVU_ASSERT(OpenBurstHasStore, (wb_valid_q & ~burst_done_q & ~burst_owner_valid) == '0, clk_i,
               rst_ni)
+  // The ordering check of the loads finds the next page of a crossing run
+  // without a carry past the huge page offset
+  `MVU_ASSERT(RunInHugePage,
+              run_push && run_i.nbytes != '0 |-> ((run_i.addr + PADDR_W'(run_i.nbytes) - 1'b1) >>
+                  HUGE_OFFSET_W) == (run_i.addr >> HUGE_OFFSET_W), clk_i, rst_ni)
   `MVU_ASSERT(OpenRunHasEntry,
               run_push && !run_i.first |-> sq_valid_q[open_entry] && !sq_closed_q[open_entry],
               clk_i, rst_ni)

@@ -56,7 +56,8 @@ module lsu_load_top
   logic [PADDR_W-1:0] ld_low[LSU_INSNS], ld_high[LSU_INSNS];
   logic [LSU_INSN_W-1:0] entry_none[AXI_MAX_WRITES];
   logic [LSU_INSN_W-1:0] run_entry_none[ISSUE_DEPTH];
-  logic [PADDR_W-6:0] line_none[ISSUE_DEPTH];
+  logic [PADDR_W-AXI_BOUNDARY_W-1:0] run_page_none[ISSUE_DEPTH];
+  logic [AXI_BOUNDARY_W-6:0] run_line_none[ISSUE_DEPTH];
   logic [PADDR_W-AXI_BOUNDARY_W-1:0] page_none[AXI_MAX_WRITES];
   logic [AXI_BOUNDARY_W-6:0] offset_none[AXI_MAX_WRITES];
   logic err_valid, idle;
@@ -66,7 +67,8 @@ module lsu_load_top
   always_comb begin
     for (int index = 0; index < ISSUE_DEPTH; index++) begin
       run_entry_none[index] = '0;
-      line_none[index] = '0;
+      run_page_none[index] = '0;
+      run_line_none[index] = '0;
     end
     for (int index = 0; index < AXI_MAX_WRITES; index++) begin
       entry_none[index]  = '0;
@@ -95,9 +97,11 @@ module lsu_load_top
       .run_i          (run),
       .st_valid_i     ('0),
       .pend_valid_i   ('0),
+      .pend_cross_i   ('0),
       .pend_entry_i   (run_entry_none),
-      .pend_low_i     (line_none),
-      .pend_high_i    (line_none),
+      .pend_page_i    (run_page_none),
+      .pend_first_i   (run_line_none),
+      .pend_last_i    (run_line_none),
       .burst_valid_i  ('0),
       .burst_done_i   ('0),
       .burst_entry_i  (entry_none),

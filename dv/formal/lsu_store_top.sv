@@ -47,9 +47,10 @@ module lsu_store_top
   axi_b_t  b;
   logic [LSU_INSNS-1:0] st_valid;
   logic [PADDR_W-1:0] ld_none[LSU_INSNS];
-  logic [ISSUE_DEPTH-1:0] pend_valid;
+  logic [ISSUE_DEPTH-1:0] pend_valid, pend_cross;
   logic [LSU_INSN_W-1:0] pend_entry[ISSUE_DEPTH];
-  logic [PADDR_W-6:0] pend_low[ISSUE_DEPTH], pend_high[ISSUE_DEPTH];
+  logic [PADDR_W-AXI_BOUNDARY_W-1:0] pend_page[ISSUE_DEPTH];
+  logic [AXI_BOUNDARY_W-6:0] pend_first[ISSUE_DEPTH], pend_last[ISSUE_DEPTH];
   logic [AXI_MAX_WRITES-1:0] burst_valid, burst_done;
   logic [LSU_INSN_W-1:0] burst_entry[AXI_MAX_WRITES];
   logic [PADDR_W-AXI_BOUNDARY_W-1:0] burst_page[AXI_MAX_WRITES];
@@ -87,9 +88,11 @@ module lsu_store_top
       .ld_high_i      (ld_none),
       .st_valid_o     (st_valid),
       .pend_valid_o   (pend_valid),
+      .pend_cross_o   (pend_cross),
       .pend_entry_o   (pend_entry),
-      .pend_low_o     (pend_low),
-      .pend_high_o    (pend_high),
+      .pend_page_o    (pend_page),
+      .pend_first_o   (pend_first),
+      .pend_last_o    (pend_last),
       .burst_valid_o  (burst_valid),
       .burst_done_o   (burst_done),
       .burst_entry_o  (burst_entry),

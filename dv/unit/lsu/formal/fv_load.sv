@@ -46,7 +46,8 @@ module fv_load
   logic [PADDR_W-1:0] ld_low[LSU_INSNS], ld_high[LSU_INSNS];
   logic [LSU_INSN_W-1:0] entry_zero[AXI_MAX_WRITES];
   logic [LSU_INSN_W-1:0] run_entry_zero[ISSUE_DEPTH];
-  logic [PADDR_W-6:0] line_zero[ISSUE_DEPTH];
+  logic [PADDR_W-AXI_BOUNDARY_W-1:0] run_page_zero[ISSUE_DEPTH];
+  logic [AXI_BOUNDARY_W-6:0] run_line_zero[ISSUE_DEPTH];
   logic [PADDR_W-AXI_BOUNDARY_W-1:0] page_zero[AXI_MAX_WRITES];
   logic [AXI_BOUNDARY_W-6:0] offset_zero[AXI_MAX_WRITES];
   logic err_valid, idle;
@@ -62,7 +63,8 @@ module fv_load
   always_comb begin
     for (int index = 0; index < ISSUE_DEPTH; index++) begin
       run_entry_zero[index] = '0;
-      line_zero[index] = '0;
+      run_page_zero[index] = '0;
+      run_line_zero[index] = '0;
     end
     for (int index = 0; index < AXI_MAX_WRITES; index++) begin
       entry_zero[index]  = '0;
@@ -88,9 +90,11 @@ module fv_load
       .run_i          (run_any),
       .st_valid_i     ('0),
       .pend_valid_i   ('0),
+      .pend_cross_i   ('0),
       .pend_entry_i   (run_entry_zero),
-      .pend_low_i     (line_zero),
-      .pend_high_i    (line_zero),
+      .pend_page_i    (run_page_zero),
+      .pend_first_i   (run_line_zero),
+      .pend_last_i    (run_line_zero),
       .burst_valid_i  ('0),
       .burst_done_i   ('0),
       .burst_entry_i  (entry_zero),
