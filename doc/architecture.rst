@@ -1239,10 +1239,17 @@ pre-pass accumulates each instruction's ranges over every page it
 translates, so two virtual pages that alias one physical page are caught. A
 load does not issue a read overlapping an older store until that store's
 overlapping writes have their B responses, even when the store has already
-completed and left its slot. Once a store has completed, its byte range
-joins one of two spans of completed stores, and a load waits for every
-response of a span it overlaps. So a load may wait longer than it needs to,
-but never on a younger store. A store does not issue a write
+completed and left its slot. We compare each read burst, by 32-byte line,
+with the store runs not yet cut into bursts and with every write burst still
+owed its response. Every burst stays inside one 4 KiB page, so the store side
+keeps each unanswered burst as a page number and a line range, next to its
+store entry. A load waits on the runs and bursts of older stores, and on
+every burst of a completed store whatever its age, since such a store needs
+nothing more to finish. For example, a load of frame 0x90001 does not wait
+for stores to frames 0x90000 and 0x90002, however slow their responses, and
+a load of other lines of frame 0x90000 does not wait either. A load may
+still wait on a younger completed store that wrote other bytes of the same
+line, but never on a younger store that has not completed. A store does not issue a write
 overlapping any older load that has not received all its data, whether or
 not that load has issued its reads yet.
 

@@ -298,6 +298,17 @@ with the load rings cut to 4 runs and 2 permission ranges.
    * - ``unit/lsu bandwidth``, ``unit/lsu rate``
      - the copy kernel of R10, and one strided or indexed element request
        per cycle while the bus accepts
+   * - ``unit/lsu bandwidth_frames``
+     - the copy kernel of R10 on 4 KiB pages, with source and destination
+       frames interleaved or scattered at random over the physical space,
+       from a page-aligned base and from one inside the page (``bw_offset``).
+       Each channel must reach 80 percent of 32 bytes per cycle over the
+       middle 80 percent of its beats.
+   * - ``unit/lsu order_frames``
+     - stores to frames F + 4, F and F + 2 complete while their write
+       responses take 300 cycles more. Loads of frame F + 1 and of other
+       lines of frames F and F + 2 must read before the first response, and
+       loads of the stored bytes only after the response of their store.
    * - ``unit/lsu modes_basic``, ``unit/lsu modes_fault``,
        ``unit/lsu modes_random``
      - one small access of each strided, indexed and segment kind, faults at

@@ -9,12 +9,12 @@
 module mvu_lsu_load
   import mvu_pkg::*;
 #(
-    parameter int unsigned ROB_DEPTH   = 64,
-    parameter int unsigned RUN_DEPTH   = 32,
+    parameter int unsigned ROB_DEPTH = 64,
+    parameter int unsigned RUN_DEPTH = 32,
     parameter int unsigned ISSUE_DEPTH = 8,
-    parameter int unsigned PERM_DEPTH  = 8,
-    parameter int unsigned MAX_BEATS   = 16,
-    parameter int unsigned STORE_RUNS  = 4,
+    parameter int unsigned PERM_DEPTH = 8,
+    parameter int unsigned MAX_BEATS = 16,
+    parameter int unsigned STORE_RUNS = 4,
     localparam int unsigned PageW = PADDR_W - AXI_BOUNDARY_W,
     localparam int unsigned LineOffW = AXI_BOUNDARY_W - 5
 ) (
@@ -45,10 +45,10 @@ module mvu_lsu_load
     input  logic [         PageW-1:0] burst_page_i [AXI_MAX_WRITES],
     input  logic [      LineOffW-1:0] burst_first_i[AXI_MAX_WRITES],
     input  logic [      LineOffW-1:0] burst_last_i [AXI_MAX_WRITES],
-    output logic [  LSU_INSNS-1:0] ld_valid_o,
-    output logic [  LSU_INSNS-1:0] ld_busy_o,
-    output logic [    PADDR_W-1:0] ld_low_o    [  LSU_INSNS],
-    output logic [    PADDR_W-1:0] ld_high_o   [  LSU_INSNS],
+    output logic [     LSU_INSNS-1:0] ld_valid_o,
+    output logic [     LSU_INSNS-1:0] ld_busy_o,
+    output logic [       PADDR_W-1:0] ld_low_o     [     LSU_INSNS],
+    output logic [       PADDR_W-1:0] ld_high_o    [     LSU_INSNS],
 
     // First move and completion
     output logic              move_req_o,

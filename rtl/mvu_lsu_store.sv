@@ -10,9 +10,9 @@
 module mvu_lsu_store
   import mvu_pkg::*;
 #(
-    parameter int unsigned RUN_DEPTH   = 16,
+    parameter int unsigned RUN_DEPTH = 16,
     parameter int unsigned ISSUE_DEPTH = 4,
-    parameter int unsigned MAX_BEATS   = 16,
+    parameter int unsigned MAX_BEATS = 16,
     localparam int unsigned PageW = PADDR_W - AXI_BOUNDARY_W,
     localparam int unsigned LineOffW = AXI_BOUNDARY_W - 5
 ) (
@@ -407,7 +407,7 @@ module mvu_lsu_store
   always_ff @(posedge clk_i) begin
     if (aw_issue) begin
       burst_entry_q[wb_tail_q[BurstIdxW-1:0]] <= aw_entry;
-      burst_page_q[wb_tail_q[BurstIdxW-1:0]]  <= aw_addr[PADDR_W-1:AXI_BOUNDARY_W];
+      burst_page_q[wb_tail_q[BurstIdxW-1:0]] <= aw_addr[PADDR_W-1:AXI_BOUNDARY_W];
       burst_first_q[wb_tail_q[BurstIdxW-1:0]] <= aw_addr[AXI_BOUNDARY_W-1:5];
       burst_last_q[wb_tail_q[BurstIdxW-1:0]] <=
           aw_addr[AXI_BOUNDARY_W-1:5] + LineOffW'(aw_len - 1'b1);
@@ -687,9 +687,10 @@ module mvu_lsu_store
               rst_ni)
   // The ordering check of the loads finds the next page of a crossing run
   // without a carry past the huge page offset
-  `MVU_ASSERT(RunInHugePage,
-              run_push && run_i.nbytes != '0 |-> ((run_i.addr + PADDR_W'(run_i.nbytes) - 1'b1) >>
-                  HUGE_OFFSET_W) == (run_i.addr >> HUGE_OFFSET_W), clk_i, rst_ni)
+  `MVU_ASSERT(
+      RunInHugePage,
+      run_push && run_i.nbytes != '0 |-> ((run_i.addr + PADDR_W'(run_i.nbytes) - 1'b1) >> HUGE_OFFSET_W) == (run_i.addr >> HUGE_OFFSET_W),
+      clk_i, rst_ni)
   `MVU_ASSERT(OpenRunHasEntry,
               run_push && !run_i.first |-> sq_valid_q[open_entry] && !sq_closed_q[open_entry],
               clk_i, rst_ni)

@@ -67,8 +67,8 @@ module lsu_load_top
   always_comb begin
     for (int index = 0; index < ISSUE_DEPTH; index++) begin
       run_entry_none[index] = '0;
-      run_page_none[index] = '0;
-      run_line_none[index] = '0;
+      run_page_none[index]  = '0;
+      run_line_none[index]  = '0;
     end
     for (int index = 0; index < AXI_MAX_WRITES; index++) begin
       entry_none[index]  = '0;

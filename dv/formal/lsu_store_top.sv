@@ -43,8 +43,8 @@ module lsu_store_top
   logic sd_opnd_valid;
   logic aw_valid, w_valid, b_ready;
   axi_aw_t aw;
-  axi_w_t  w;
-  axi_b_t  b;
+  axi_w_t w;
+  axi_b_t b;
   logic [LSU_INSNS-1:0] st_valid;
   logic [PADDR_W-1:0] ld_none[LSU_INSNS];
   logic [ISSUE_DEPTH-1:0] pend_valid, pend_cross;
