@@ -500,11 +500,13 @@ points.
        running divide meeting a consumer, a kill and an older trap, the
        widening FP16 subnormals of C4, and one instruction of every unit at
        every legal vtype
-   * - ``top/top copy_bw``, ``top/top fault_latency``,
+   * - ``top/top copy_bw``, ``top/top copy_bw_interleaved``,
+       ``top/top copy_bw_scattered``, ``top/top fault_latency``,
        ``top/top chain_latency``, ``top/top perm_chain_latency``,
        ``top/top mem_rate``
-     - the measured targets of copy bandwidth (R10), trap latency (R11),
-       chaining (R12) and strided and indexed request rate
+     - the measured targets of copy bandwidth (R10) on rising, interleaved
+       and randomly scattered page frames, trap latency (R11), chaining
+       (R12) and strided and indexed request rate
    * - ``top/top fp_rate64``, ``top/top fp_rate32``,
        ``top/top fp_rate64_free``, ``top/top fp_rate32_free``,
        ``top/top fp_pairs64_m4``, ``top/top fp_pairs32_m4``,
