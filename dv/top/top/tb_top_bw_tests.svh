@@ -148,7 +148,7 @@
     while (base + 2 * BW_PAGES > BW_FRAMES ||
            (base < BW_RESERVED_HIGH && base + 2 * BW_PAGES > BW_RESERVED_LOW));
     for (int k = 0; k < 2 * BW_PAGES; k++) frames.push_back(base + k);
-    env.note($sformatf("source %h destination %h first frame %h", source, destination, base));
+    env.note($sformatf("source %h destination %h first frame %h", source, destination, 36'(base)));
     map_copy(source, destination, frames);
     copy_bw_run("copy_bw_interleaved", source, destination);
   endtask
@@ -167,7 +167,7 @@
       if (frame_free(frame, frames)) frames.push_back(frame);
     end
     text = $sformatf("source %h destination %h frames", source, destination);
-    foreach (frames[k]) text = {text, $sformatf(" %s%h", k % 2 ? "d" : "s", frames[k])};
+    foreach (frames[k]) text = {text, $sformatf(" %s%h", k % 2 ? "d" : "s", 36'(frames[k]))};
     env.note(text);
     map_copy(source, destination, frames);
     copy_bw_run("copy_bw_scattered", source, destination);
