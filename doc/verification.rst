@@ -298,6 +298,17 @@ with the load rings cut to 4 runs and 2 permission ranges.
    * - ``unit/lsu bandwidth``, ``unit/lsu rate``
      - the copy kernel of R10, and one strided or indexed element request
        per cycle while the bus accepts
+   * - ``unit/lsu bandwidth_frames``
+     - the copy kernel of R10 on 4 KiB pages, with source and destination
+       frames interleaved or scattered at random over the physical space,
+       from a page-aligned base and from one inside the page (``bw_offset``).
+       Each channel must reach 80 percent of 32 bytes per cycle over the
+       middle 80 percent of its beats.
+   * - ``unit/lsu order_frames``
+     - stores to frames F + 4, F and F + 2 complete while their write
+       responses take 300 cycles more. Loads of frame F + 1 and of other
+       lines of frames F and F + 2 must read before the first response, and
+       loads of the stored bytes only after the response of their store.
    * - ``unit/lsu modes_basic``, ``unit/lsu modes_fault``,
        ``unit/lsu modes_random``
      - one small access of each strided, indexed and segment kind, faults at
@@ -500,11 +511,13 @@ points.
        running divide meeting a consumer, a kill and an older trap, the
        widening FP16 subnormals of C4, and one instruction of every unit at
        every legal vtype
-   * - ``top/top copy_bw``, ``top/top fault_latency``,
+   * - ``top/top copy_bw``, ``top/top copy_bw_interleaved``,
+       ``top/top copy_bw_scattered``, ``top/top fault_latency``,
        ``top/top chain_latency``, ``top/top perm_chain_latency``,
        ``top/top mem_rate``
-     - the measured targets of copy bandwidth (R10), trap latency (R11),
-       chaining (R12) and strided and indexed request rate
+     - the measured targets of copy bandwidth (R10) on rising, interleaved
+       and randomly scattered page frames, trap latency (R11), chaining
+       (R12) and strided and indexed request rate
    * - ``top/top fp_rate64``, ``top/top fp_rate32``,
        ``top/top fp_rate64_free``, ``top/top fp_rate32_free``,
        ``top/top fp_pairs64_m4``, ``top/top fp_pairs32_m4``,
