@@ -549,6 +549,12 @@ points.
        ``top/top mem_kill_progress``, ``top/top mem_irq_progress``
      - kills in long pre-passes (R6, S2), and the commit of long loads under
        repeated kills
+   * - ``top/top mem_seg_kill``, ``top/top mem_kill_kinds_single``,
+       ``top/top mem_kill_kinds_seg_unit``,
+       ``top/top mem_kill_kinds_seg_strided``,
+       ``top/top mem_kill_kinds_seg_indexed``
+     - forward progress of every memory access kind under interrupt kills
+       200 cycles apart
    * - ``top/top mem_reset``, ``top/top mem_segment_beats``
      - resets in the middle of long accesses, and the beats of unit-stride
        segment accesses
@@ -647,6 +653,10 @@ the window belongs to the access under test.
    * - ``top/kill_load``
      - ``kill_i`` swept across the first ARVALID of a ``vle64.v`` whose second
        page is slow or faulting
+   * - ``top/mem_seg_kill``, ``top/mem_kill_kinds_single``,
+       ``top/mem_kill_kinds_seg_unit``, ``top/mem_kill_kinds_seg_strided``,
+       ``top/mem_kill_kinds_seg_indexed``
+     - every access kind commits under interrupt kills, below
    * - ``top/mem_segment_beats``
      - the beats of unit-stride segment accesses, below
    * - ``top/reset_response``
@@ -695,6 +705,33 @@ read one after the other, each in a round trip of at most the memory's
 latency L (200 cycles) and 40 more. The test also fails when a first read
 request takes more than 130 cycles after an issue, because the bound then
 no longer follows from the rule.
+
+The forward-progress tests run one access at a time with every ready high
+and a 40-cycle memory. The core kills 200 cycles after it hands the access
+over and again 200 cycles after every ``kill_done_o``, and presents the
+flushed access again. An access whose first bus request needs only its first
+page commits well before the first kill and then responds, so a case fails
+once the access has been flushed four times. The core then stops killing,
+so the access still completes and is compared with the model. A case also
+fails when a flushed attempt had raised ARVALID or AWVALID, and when the
+access run without kills responds within 200 cycles, because no kill would
+then meet it.
+
+``top/mem_seg_kill`` runs a ``vsseg2e8.v`` at e8, m4 (vl 256), a
+``vlseg8e8.v`` at e8, m1 and a ``vlseg2e8ff.v`` at e8, m4, each 512 bytes on
+one page with the TLB answering in the next cycle, so the pre-pass walks one
+field element per cycle for about 512 cycles. The ``top/mem_kill_kinds_*``
+tests cover unit-stride, fault-only-first, strided, ordered and unordered
+indexed, whole-register and mask accesses (``_single``) and unit-stride,
+fault-only-first, strided and indexed segments at NF 2 to 8
+(``_seg_unit``, ``_seg_strided``, ``_seg_indexed``), at EEW 8, 16, 32 and
+64, with masked forms whose first 8 elements are inactive and a few with a
+non-zero ``vstart``. Each access starts on a page that translates at once
+and puts its last eighth of elements on a page that the TLB answers 300
+cycles late, so its pre-pass outlasts the kill gap, and a case fails unless
+the last translation of the access run alone comes after 200 cycles. Indexed
+accesses use distinct offsets in shuffled order with the first active element
+on the fast page, and at most 64 elements and 128 field elements.
 
 A unit-stride segment access of vl segments of nf fields of EEW bits from
 base b covers the bytes b to b + vl x nf x EEW / 8 - 1 and must move one
