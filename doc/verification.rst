@@ -309,6 +309,11 @@ with the load rings cut to 4 runs and 2 permission ranges.
      - unit-stride segment accesses move one beat per line and write each
        group once, and their register layout at EMUL 2, resumed inside a
        group and across a page boundary inside a segment
+   * - ``unit/lsu segment_first_burst``
+     - unit-stride segment loads, stores and fault-only-first loads at every
+       EEW raise their first AR or AW within 24 cycles of their first
+       translation (64 when masked), also resumed and from just before a page
+       end
    * - ``unit/lsu/ring4 random``, ``unit/lsu/ring4 ff``,
        ``unit/lsu/ring4 flush``, ``unit/lsu/ring4 flush_busy``,
        ``unit/lsu/ring4 drain``, ``unit/lsu/ring4 order``,

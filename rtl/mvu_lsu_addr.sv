@@ -194,6 +194,104 @@ module mvu_lsu_addr
     new_insn.vl = disp_i.uop.vl;
   end
 
+  // Runs of unmasked unit-stride segment accesses. Such an access covers at
+  // most 512 bytes, so it moves in at most two runs, split at its page end or
+  // 16 lines after its first line. We work out both runs in the cycles after
+  // dispatch, well before the first translation can arrive, so the data phase
+  // can send each run as soon as its first field element resolves.
+  localparam int unsigned RunW = TXN_BYTES_W;
+  localparam int unsigned RecipShift = 13;
+
+  typedef logic [RunW-1:0] run_bytes_t;
+
+  // Segment index of a field element, x / (nf + 1) as a multiply
+  function automatic logic [RunW-1:0] segment_of(input logic [RunW-1:0] elem,
+                                                  input logic [2:0] nf);
+    logic [RecipShift:0] recip;
+    logic [RunW+RecipShift:0] product;
+    unique case (nf)
+      3'd0: recip = 14'd8192;
+      3'd1: recip = 14'd4096;
+      3'd2: recip = 14'd2731;
+      3'd3: recip = 14'd2048;
+      3'd4: recip = 14'd1639;
+      3'd5: recip = 14'd1366;
+      3'd6: recip = 14'd1171;
+      default: recip = 14'd1024;
+    endcase
+    product = (RunW + RecipShift + 1)'(elem) * (RunW + RecipShift + 1)'(recip);
+    return RunW'(product >> RecipShift);
+  endfunction
+
+  logic plan_in_valid_q, plan_mid_valid_q;
+  insn_idx_t plan_in_idx_q, plan_mid_idx_q;
+  logic [PAGE_OFFSET_W-1:0] plan_in_base_q;
+  logic [VL_W-1:0] plan_in_vstart_q, plan_in_vl_q;
+  logic [2:0] plan_in_nf_q, plan_mid_nf_q;
+  vsew_e plan_in_eew_q, plan_mid_eew_q;
+  run_bytes_t plan_mid_start_q, plan_mid_left_q, plan_mid_room_q;
+  run_bytes_t plan_first_bytes_q[InsnDepth];
+  run_bytes_t plan_rest_bytes_q[InsnDepth];
+  logic [SEG_OFFSET_W-1:0] plan_first_last_q[InsnDepth];
+
+  // Access bytes and room on the first page and in 16 lines
+  logic [3:0] plan_fields;
+  logic [PAGE_OFFSET_W:0] plan_start, plan_total, plan_page_room;
+  logic [PAGE_OFFSET_W-1:0] plan_first_offset;
+  run_bytes_t plan_line_room;
+
+  assign plan_fields = {1'b0, plan_in_nf_q} + 4'd1;
+  assign plan_start = ((PAGE_OFFSET_W + 1)'(plan_in_vstart_q) * (PAGE_OFFSET_W + 1)'(plan_fields)) <<
+      plan_in_eew_q;
+  assign plan_total = ((PAGE_OFFSET_W + 1)'(plan_in_vl_q) * (PAGE_OFFSET_W + 1)'(plan_fields)) <<
+      plan_in_eew_q;
+  assign plan_first_offset = plan_in_base_q + PAGE_OFFSET_W'(plan_start);
+  assign plan_page_room = (PAGE_OFFSET_W + 1)'(1 << PAGE_OFFSET_W) - (PAGE_OFFSET_W + 1)'(
+      plan_first_offset);
+  assign plan_line_room = run_bytes_t'(512) - run_bytes_t'(plan_first_offset[4:0]);
+
+  // First run, the rest and the segment of its last element
+  run_bytes_t plan_first_bytes, plan_last_elem, plan_last_segment;
+
+  assign plan_first_bytes = plan_mid_left_q < plan_mid_room_q ? plan_mid_left_q : plan_mid_room_q;
+  assign plan_last_elem = (plan_mid_start_q + plan_first_bytes - 1'b1) >> plan_mid_eew_q;
+  assign plan_last_segment = segment_of(plan_last_elem, plan_mid_nf_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      plan_in_valid_q  <= 1'b0;
+      plan_mid_valid_q <= 1'b0;
+    end else begin
+      plan_in_valid_q  <= accept;
+      plan_mid_valid_q <= plan_in_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      plan_in_idx_q <= insn_tail_q[InsnIdxW-1:0];
+      plan_in_base_q <= disp_i.uop.scalar[PAGE_OFFSET_W-1:0];
+      plan_in_vstart_q <= VL_W'(disp_i.uop.vstart);
+      plan_in_vl_q <= disp_i.uop.vl;
+      plan_in_nf_q <= disp_i.uop.mem.nf;
+      plan_in_eew_q <= disp_i.uop.mem.eew;
+    end
+    if (plan_in_valid_q) begin
+      plan_mid_idx_q <= plan_in_idx_q;
+      plan_mid_nf_q <= plan_in_nf_q;
+      plan_mid_eew_q <= plan_in_eew_q;
+      plan_mid_start_q <= run_bytes_t'(plan_start);
+      plan_mid_left_q <= run_bytes_t'(plan_total - plan_start);
+      plan_mid_room_q <= plan_page_room < (PAGE_OFFSET_W + 1)'(plan_line_room) ?
+          run_bytes_t'(plan_page_room) : plan_line_room;
+    end
+    if (plan_mid_valid_q) begin
+      plan_first_bytes_q[plan_mid_idx_q] <= plan_first_bytes;
+      plan_rest_bytes_q[plan_mid_idx_q] <= plan_mid_left_q - plan_first_bytes;
+      plan_first_last_q[plan_mid_idx_q] <= SEG_OFFSET_W'(plan_last_segment << plan_mid_eew_q);
+    end
+  end
+
   // Pre-pass walker
   logic tb_alloc, tb_follow, rec_close, rec_last, rec_extend;
   tb_entry_t tb_new;
@@ -375,6 +473,9 @@ module mvu_lsu_addr
       .insn_seg_i     (insn_seg_q),
       .insn_nf_i      (insn_nf_q),
       .insn_reg_step_i(insn_reg_step_q),
+      .plan_first_bytes_i(plan_first_bytes_q),
+      .plan_first_last_i(plan_first_last_q),
+      .plan_rest_bytes_i(plan_rest_bytes_q),
       .tb_head_o      (tb_head),
       .tb_res_i       (tb_res_q),
       .res_go_i       (res_go),
@@ -664,6 +765,9 @@ module mvu_lsu_addr
   `MVU_ASSERT(NoIndexOperands, !dx_opnd_valid_i, clk_i, rst_ni)
   `MVU_ASSERT(NoRequestAtEnd, res_go && res_ends |-> !(px_rq_valid_q && px_rq_q.slot == pp.slot),
               clk_i, rst_ni)
+  `MVU_ASSERT(PlanBeforeWalk,
+              tb_alloc |-> !(plan_in_valid_q && plan_in_idx_q == tb_new.insn) &&
+              !(plan_mid_valid_q && plan_mid_idx_q == tb_new.insn), clk_i, rst_ni)
   `MVU_ASSERT(ResolveInsideBuffer, tb_ptr_t'(tb_res_q - tb_head) <= tb_ptr_t'(tb_tail_q - tb_head),
               clk_i, rst_ni)
 

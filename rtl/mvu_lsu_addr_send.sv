@@ -1,9 +1,11 @@
 // Data-phase engine of the address unit. We take resolved translation buffer
 // runs from the head in order, drop those of dead or flushed instructions and
-// turn the rest into physical byte runs for mvu_lsu_data. The field elements of
-// a unit-stride segment access are joined into one run while they stay
-// physically contiguous, for at most 16 lines and never past a 4 KiB boundary,
-// so its bursts match those of a unit-stride access of the same bytes.
+// turn the rest into physical byte runs for mvu_lsu_data. An unmasked
+// unit-stride segment access leaves in the runs planned at dispatch, each sent
+// when its first field element resolves, and the entries behind it are only
+// counted off. The field elements of a masked one are joined into a run while
+// they stay physically contiguous, for at most 16 lines and never past a 4 KiB
+// boundary, and its first run ends at its first line boundary.
 `include "mvu_assert.svh"
 
 module mvu_lsu_addr_send
@@ -30,6 +32,11 @@ module mvu_lsu_addr_send
     input  logic      [          2:0] insn_nf_i      [NUM_SLOTS],
     input  logic      [          1:0] insn_reg_step_i[NUM_SLOTS],
     output logic      [   TbPtrW-1:0] tb_head_o,
+
+    // Planned runs of unmasked unit-stride segment accesses
+    input logic [ TXN_BYTES_W-1:0] plan_first_bytes_i[NUM_SLOTS],
+    input logic [SEG_OFFSET_W-1:0] plan_first_last_i [NUM_SLOTS],
+    input logic [ TXN_BYTES_W-1:0] plan_rest_bytes_i [NUM_SLOTS],
 
     // Resolution of this cycle
     input logic        [TbPtrW-1:0] tb_res_i,
@@ -81,7 +88,7 @@ module mvu_lsu_addr_send
   tb_entry_t head_entry;
   lsu_insn_t head_insn;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic data_go, data_drop, data_send, head_resolving, head_out_any;
+  logic data_go, data_drop, data_send, head_resolving, head_out_any, head_move;
   tb_outcome_e head_outcome;
   logic [PPN_W-1:0] head_ppn;
   logic head_huge;
@@ -131,7 +138,7 @@ module mvu_lsu_addr_send
     txn_new.eew = head_insn.eew;
     txn_new.vreg = head_insn.vreg;
     txn_new.first = !insn_sent_i[head_entry.insn];
-    if (head_outcome == TB_MOVE) begin
+    if (head_move) begin
       txn_new.addr = phys;
       txn_new.nbytes =
           TXN_BYTES_W'(scale(head_entry.end_elem - head_entry.first_elem, head_insn.eew));
@@ -156,6 +163,29 @@ module mvu_lsu_addr_send
     txn_new.seg_last = SEG_OFFSET_W'(scale(head_index, head_insn.eew));
   end
 
+  // Entries of a planned run already sent
+  logic cover_valid_q;
+  logic [SLOT_W-1:0] cover_insn_q, cover_slot_q;
+  logic [VL_W-1:0] cover_left_q;
+  logic cover_dead, head_covered, head_absorb;
+
+  assign cover_dead = insn_dead_i[cover_insn_q] || slot_flushed(flush_i, cover_slot_q);
+  assign head_covered = cover_valid_q && !cover_dead && cover_insn_q == head_entry.insn;
+  assign head_move = head_outcome == TB_MOVE && !head_covered;
+
+  // Planned run of this head
+  logic head_planned;
+  logic [TXN_BYTES_W-1:0] plan_bytes;
+  logic [SEG_OFFSET_W-1:0] plan_last;
+  logic [VL_W-1:0] plan_elems;
+
+  assign head_planned = head_seg && !head_insn.masked;
+  assign plan_bytes = txn_new.first ? plan_first_bytes_i[head_entry.insn] :
+      plan_rest_bytes_i[head_entry.insn];
+  assign plan_last = txn_new.first ? plan_first_last_i[head_entry.insn] :
+      SEG_OFFSET_W'(scale(head_insn.vl - 1'b1, head_insn.eew));
+  assign plan_elems = VL_W'(plan_bytes >> head_insn.eew);
+
   // Segment run being joined
   logic join_valid_q, join_full_q;
   logic [SLOT_W-1:0] join_insn_q;
@@ -168,27 +198,31 @@ module mvu_lsu_addr_send
   assign out_free = !txn_valid_q || txn_ready_i;
   assign new_end = txn_new.addr + PADDR_W'(txn_new.nbytes);
 
-  // Join ends at burst boundaries
-  assign start_full = txn_new.last || new_end[11:0] == '0;
-  assign join_full = start_full || (new_end[4:0] == '0 && new_end[9:5] - join_q.addr[9:5] == 5'd16);
+  // Join ends at burst boundaries, and the first run at its first line end
+  assign start_full = head_planned || txn_new.last || new_end[11:0] == '0 ||
+      (txn_new.first && new_end[4:0] == '0);
+  assign join_full = start_full || (new_end[4:0] == '0 &&
+      (join_q.first || new_end[9:5] - join_q.addr[9:5] == 5'd16));
   assign join_dead = insn_dead_i[join_insn_q] || slot_flushed(flush_i, join_q.slot);
 
   // Fold closing run into join
   always_comb begin
     logic same;
     same = join_valid_q && !join_full_q && !join_dead && join_insn_q == head_entry.insn;
-    head_join = head_live && head_seg && head_outcome == TB_MOVE && same &&
-        join_end_q == txn_new.addr;
-    head_fold = head_live && head_seg && head_outcome != TB_MOVE && same;
+    head_join = head_live && head_seg && head_move && same && join_end_q == txn_new.addr;
+    head_fold = head_live && head_seg && !head_move && same;
   end
 
+  // The closing entry of a planned run goes out alone, as after a fault
+  assign head_absorb = head_live && head_covered && !head_entry.last;
+
   assign join_leave = join_valid_q && !join_dead && out_free &&
-      (join_full_q || (head_live && !head_join && !head_fold));
-  assign head_start = head_live && head_seg && head_outcome == TB_MOVE && !head_join &&
+      (join_full_q || (head_live && !head_join && !head_fold && !head_absorb));
+  assign head_start = head_live && head_seg && head_move && !head_join &&
       (!join_valid_q || join_leave || join_dead);
-  assign head_out_any = head_live && !head_join && !head_fold &&
-      !(head_seg && head_outcome == TB_MOVE) && (!join_valid_q || join_dead) && out_free;
-  assign data_send = head_join || head_fold || head_start || head_out_any;
+  assign head_out_any = head_live && !head_join && !head_fold && !head_absorb &&
+      !(head_seg && head_move) && (!join_valid_q || join_dead) && out_free;
+  assign data_send = head_join || head_fold || head_start || head_out_any || head_absorb;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -206,6 +240,10 @@ module mvu_lsu_addr_send
         join_full_q <= start_full;
         join_insn_q <= head_entry.insn;
         join_q <= txn_new;
+        if (head_planned) begin
+          join_q.nbytes   <= plan_bytes;
+          join_q.seg_last <= plan_last;
+        end
       end else if (head_join) begin
         join_full_q <= join_full;
         join_q.nbytes <= join_q.nbytes + txn_new.nbytes;
@@ -217,6 +255,25 @@ module mvu_lsu_addr_send
       end else if (join_leave || join_dead) begin
         join_valid_q <= 1'b0;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cover_valid_q <= 1'b0;
+      cover_insn_q <= '0;
+      cover_slot_q <= '0;
+      cover_left_q <= '0;
+    end else if (head_start && head_planned) begin
+      cover_valid_q <= plan_elems > VL_W'(1);
+      cover_insn_q <= head_entry.insn;
+      cover_slot_q <= head_insn.slot;
+      cover_left_q <= plan_elems - 1'b1;
+    end else if (cover_dead) begin
+      cover_valid_q <= 1'b0;
+    end else if (head_absorb || (head_out_any && head_covered)) begin
+      cover_valid_q <= cover_left_q != VL_W'(1);
+      cover_left_q  <= cover_left_q - 1'b1;
     end
   end
 
@@ -260,12 +317,20 @@ module mvu_lsu_addr_send
 
   `MVU_ASSERT(TxnStable, txn_valid_o && !txn_ready_i && !txn_flushed |=> txn_valid_o && $stable
                          (txn_o), clk_i, rst_ni)
-  `MVU_ASSERT(DeadNeverSends, txn_valid_o && !$past(txn_valid_o) |-> !$past
-                              (slot_flushed(flush_i, txn_o.slot)), clk_i, rst_ni)
+  `MVU_ASSERT(DeadNeverSends, txn_valid_o && !$past(txn_valid_o) |-> !slot_flushed(
+              $past(flush_i), txn_o.slot), clk_i, rst_ni)
   `MVU_ASSERT(HeadNotPastResolve, data_send || data_drop |-> tb_head_q != tb_res_i || res_go_i,
               clk_i, rst_ni)
   `MVU_ASSERT(SendResolvedRun, send_o |-> head_outcome inside {TB_MOVE, TB_END}, clk_i, rst_ni)
   `MVU_ASSERT(OneRunOut, !(join_leave && head_out_any), clk_i, rst_ni)
   `MVU_ASSERT(JoinedRunBounded, join_valid_q |-> join_q.nbytes <= TXN_BYTES_W'(512), clk_i, rst_ni)
+  `MVU_ASSERT(CoveredAreMoves, head_live && head_covered |-> head_outcome == TB_MOVE, clk_i, rst_ni)
+  `MVU_ASSERT(CoverBeforeNext, cover_valid_q && !cover_dead && head_live |-> head_covered, clk_i,
+              rst_ni)
+  `MVU_ASSERT(CoverEndsAtLast, head_live && head_covered && head_entry.last |-> cover_left_q == 1,
+              clk_i, rst_ni)
+  `MVU_ASSERT(PlannedRunInPage,
+              head_start && head_planned |-> plan_elems != '0 &&
+              13'(head_entry.vaddr[11:0]) + 13'(plan_bytes) <= 13'h1000, clk_i, rst_ni)
 
 endmodule

@@ -2016,6 +2016,10 @@ module tb_lsu
         run_segment_layout();
         return;
       end
+      "segment_first_burst": begin
+        run_segment_first_burst();
+        return;
+      end
       default: fail({"unknown test ", test_name});
     endcase
     if ($test$plusargs("show_prog")) begin
@@ -2268,6 +2272,89 @@ module tb_lsu
     end
     $display("segment layout: %0d of %0d cases off the layout", missed, cases);
     if (missed != 0) fail("unit-stride segment beats, bursts or register writes off the layout");
+  endtask
+
+  // First bus request of unit-stride segment accesses. It needs only the
+  // translation of the first page, so AR or AW rises within a plain
+  // unit-stride access's few cycles of the first TLB response. A masked access
+  // may first gather the field elements of its first 32-byte line.
+  localparam int unsigned FirstBurstBound = 24;
+  localparam int unsigned FirstBurstMaskedBound = 64;
+
+  task automatic first_burst_case(insn_t insn, int inactive, inout int unsigned missed,
+                                  inout int unsigned cases);
+    int unsigned start, rsp_at, req_at, first, bound;
+    bit rsp_seen, req_seen;
+    first = next_insn;
+    prog.push_back(insn);
+    init_state();
+    if (!insn.vm) begin
+      for (int elem = 0; elem < 512; elem++) vrf[elem/8][elem%8] = elem >= inactive;
+      ref_vrf = vrf;
+    end
+    start = cycle;
+    rsp_seen = 0;
+    req_seen = 0;
+    rsp_at = 0;
+    req_at = 0;
+    while (!req_seen && cycle - start < 5000) begin
+      @(posedge clk);
+      if (!rsp_seen && tlb_rsp_valid) begin
+        rsp_seen = 1;
+        rsp_at = cycle;
+      end
+      if (ar_valid || aw_valid) begin
+        req_seen = 1;
+        req_at = cycle;
+      end
+    end
+    wait_done(20000);
+    check_results(first);
+    bound = insn.vm ? FirstBurstBound : FirstBurstMaskedBound;
+    cases++;
+    $display("first burst %s%s nf %0d eew %0d vl %0d vstart %0d vm %0b base %h: %s %0d cycles after the first translation, bound %0d",
+             insn.store ? "store" : "load", insn.kind == OP_FF ? " ff" : "", insn.nf,
+             8 << insn.eew, insn.evl, insn.vstart, insn.vm, insn.base,
+             insn.store ? "AW" : "AR", req_at - rsp_at, bound);
+    if (!rsp_seen || !req_seen || req_at - rsp_at > bound) missed++;
+  endtask
+
+  task automatic run_segment_first_burst();
+    int unsigned missed, cases;
+    missed = 0;
+    cases = 0;
+    ready_percent = 100;
+    rq_ready_percent = 100;
+    dispatch_percent = 100;
+    tlb_lat_max = 0;
+    for (int eew = 0; eew < 4; eew++) begin
+      for (int kind = 0; kind < 3; kind++) begin
+        bit store, ff;
+        int bytes, vlmax4, vlmax1;
+        store = kind == 1;
+        ff = kind == 2;
+        bytes = 1 << eew;
+        vlmax4 = 256 >> eew;
+        vlmax1 = 64 >> eew;
+        // Two fields of four registers from a page start, 512 bytes
+        first_burst_case(mode_insn(MOP_UNIT, store, eew, eew, 32, 2, vlmax4, 0, 1, 8,
+                                   Va4k + 64'h2000, 0, ff), 0, missed, cases);
+        // Eight fields, resumed, from a base off its line
+        first_burst_case(mode_insn(MOP_UNIT, store, eew, eew, 8, 8, vlmax1, 5, 1, 8,
+                                   Va4k + 64'h3000 + 64'(8 * bytes), 0, ff), 0, missed, cases);
+        // Three fields from just before a page end
+        first_burst_case(mode_insn(MOP_UNIT, store, eew, eew, 16, 3, 2 * vlmax1, 0, 1, 8,
+                                   Va4k + 64'h5000 - 64'(2 * 3 * bytes + bytes), 0, ff), 0,
+                         missed, cases);
+        // Masked, the first segments inactive, and masked with all active
+        first_burst_case(mode_insn(MOP_UNIT, store, eew, eew, 32, 2, vlmax4, 0, 0, 8,
+                                   Va4k + 64'h6000, 0, ff), vlmax4 / 3, missed, cases);
+        first_burst_case(mode_insn(MOP_UNIT, store, eew, eew, 8, 8, vlmax1, 0, 0, 8,
+                                   Va4k + 64'h7000, 0, ff), 0, missed, cases);
+      end
+    end
+    $display("segment first burst: %0d of %0d cases over their bound", missed, cases);
+    if (missed != 0) fail("first bus request of a unit-stride segment access waits past its first page");
   endtask
 
   initial begin
