@@ -1124,8 +1124,8 @@ can run that far ahead of the data reads.
 Strided and indexed accesses leave ``mvu_lsu_addr`` as one run per active
 element, and a strided or indexed segment access as one run per active field
 element, in element order and within a segment in field order. Inactive
-elements get no run. Unit-stride segment accesses are joined into longer runs
-(see the next section). For field f the run names the field's own register group (vd + f x EMUL,
+elements get no run. Unit-stride segment accesses move in longer runs (see
+the next section). For field f the run names the field's own register group (vd + f x EMUL,
 or vd + f for a fractional EMUL), so the data unit finds the mask bits of the
 group from the run alone. Each field element has its own translation buffer
 entry, so a fault in field f of segment i still sends the runs of fields 0
@@ -1150,13 +1150,30 @@ A unit-stride segment access covers one contiguous byte range, nf x EEW/8
 bytes per segment from the base, so we move it like a unit-stride access of
 the same bytes. The pre-pass still keeps one translation buffer entry per
 active field element. Faults, masks, ``vstart`` and fault-only-first trimming
-therefore resolve exactly as for the other segment accesses. The data-phase
-engine of ``mvu_lsu_addr`` joins the resolved entries of one instruction into
-one run while they stay physically contiguous. A joined run ends 16 lines
-after its first line, at a 4 KiB boundary, before an inactive segment, and at
-the instruction's last element, where the closing run is folded into it. Its
-bursts are then exactly those of a unit-stride access of the same bytes. Such
-a run has ``seg`` set in ``mem_txn_t`` and carries these fields:
+therefore resolve exactly as for the other segment accesses.
+
+An unmasked access covers at most 512 bytes, because nf x EMUL never exceeds
+8 registers. It moves in at most two runs, split where a unit-stride access of
+the same bytes splits its bursts: at the page end or 16 lines after the first
+line. ``mvu_lsu_addr`` works out both runs in the three cycles after dispatch,
+well before the first translation can arrive. The data-phase engine sends
+each run as soon as its first entry resolves and then counts off the entries
+behind it, so the first burst needs only the first page's translation and the
+access commits as early as a unit-stride one. Such a run leaves before the
+pre-pass has reached its last element, so it never closes the instruction.
+When the last entry resolves, an empty closing run follows, and the access
+completes only after its pre-pass result. For example ``vsseg2e8.v`` at vl 256
+from a page start sends its 512 bytes as one run of 16 lines right after the
+first translation, and its closing run 511 cycles later.
+
+A masked access can skip segments anywhere, so the engine joins its resolved
+entries into one run while they stay physically contiguous. A joined run ends
+16 lines after its first line, at a 4 KiB boundary, before an inactive
+segment, and at the instruction's last element, where the closing run is
+folded into it. The instruction's first joined run already ends at its first
+line boundary, so the first burst waits for at most one line of field
+elements. The runs of a unit-stride segment access have ``seg`` set in
+``mem_txn_t`` and carry these fields:
 
 .. list-table::
    :header-rows: 1

@@ -205,8 +205,7 @@ module mvu_lsu_addr
   typedef logic [RunW-1:0] run_bytes_t;
 
   // Segment index of a field element, x / (nf + 1) as a multiply
-  function automatic logic [RunW-1:0] segment_of(input logic [RunW-1:0] elem,
-                                                  input logic [2:0] nf);
+  function automatic logic [RunW-1:0] segment_of(input logic [RunW-1:0] elem, input logic [2:0] nf);
     logic [RecipShift:0] recip;
     logic [RunW+RecipShift:0] product;
     unique case (nf)
@@ -287,8 +286,8 @@ module mvu_lsu_addr
     end
     if (plan_mid_valid_q) begin
       plan_first_bytes_q[plan_mid_idx_q] <= plan_first_bytes;
-      plan_rest_bytes_q[plan_mid_idx_q] <= plan_mid_left_q - plan_first_bytes;
-      plan_first_last_q[plan_mid_idx_q] <= SEG_OFFSET_W'(plan_last_segment << plan_mid_eew_q);
+      plan_rest_bytes_q[plan_mid_idx_q]  <= plan_mid_left_q - plan_first_bytes;
+      plan_first_last_q[plan_mid_idx_q]  <= SEG_OFFSET_W'(plan_last_segment << plan_mid_eew_q);
     end
   end
 
@@ -461,35 +460,35 @@ module mvu_lsu_addr
   mvu_lsu_addr_send #(
       .TB_DEPTH(TB_DEPTH)
   ) u_send (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .flush_i        (flush_i),
-      .insn_i         (insn_q),
-      .tb_i           (tb_q),
-      .insn_dead_i    (insn_dead_q),
-      .insn_sent_i    (insn_sent_q),
-      .insn_elem_i    (insn_elem_q),
-      .insn_ordered_i (insn_ordered_q),
-      .insn_seg_i     (insn_seg_q),
-      .insn_nf_i      (insn_nf_q),
-      .insn_reg_step_i(insn_reg_step_q),
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .flush_i           (flush_i),
+      .insn_i            (insn_q),
+      .tb_i              (tb_q),
+      .insn_dead_i       (insn_dead_q),
+      .insn_sent_i       (insn_sent_q),
+      .insn_elem_i       (insn_elem_q),
+      .insn_ordered_i    (insn_ordered_q),
+      .insn_seg_i        (insn_seg_q),
+      .insn_nf_i         (insn_nf_q),
+      .insn_reg_step_i   (insn_reg_step_q),
       .plan_first_bytes_i(plan_first_bytes_q),
-      .plan_first_last_i(plan_first_last_q),
-      .plan_rest_bytes_i(plan_rest_bytes_q),
-      .tb_head_o      (tb_head),
-      .tb_res_i       (tb_res_q),
-      .res_go_i       (res_go),
-      .res_outcome_i  (res_outcome),
-      .res_take_i     (res_take),
-      .res_ppn_i      (res_ppn),
-      .res_huge_i     (res_huge),
-      .send_o         (data_send),
-      .send_insn_o    (send_insn),
-      .close_o        (data_close),
-      .close_insn_o   (close_insn),
-      .txn_valid_o    (txn_valid_o),
-      .txn_ready_i    (txn_ready_i),
-      .txn_o          (txn_o)
+      .plan_first_last_i (plan_first_last_q),
+      .plan_rest_bytes_i (plan_rest_bytes_q),
+      .tb_head_o         (tb_head),
+      .tb_res_i          (tb_res_q),
+      .res_go_i          (res_go),
+      .res_outcome_i     (res_outcome),
+      .res_take_i        (res_take),
+      .res_ppn_i         (res_ppn),
+      .res_huge_i        (res_huge),
+      .send_o            (data_send),
+      .send_insn_o       (send_insn),
+      .close_o           (data_close),
+      .close_insn_o      (close_insn),
+      .txn_valid_o       (txn_valid_o),
+      .txn_ready_i       (txn_ready_i),
+      .txn_o             (txn_o)
   );
 
   // Mask and index prefetch
@@ -765,9 +764,10 @@ module mvu_lsu_addr
   `MVU_ASSERT(NoIndexOperands, !dx_opnd_valid_i, clk_i, rst_ni)
   `MVU_ASSERT(NoRequestAtEnd, res_go && res_ends |-> !(px_rq_valid_q && px_rq_q.slot == pp.slot),
               clk_i, rst_ni)
-  `MVU_ASSERT(PlanBeforeWalk,
-              tb_alloc |-> !(plan_in_valid_q && plan_in_idx_q == tb_new.insn) &&
-              !(plan_mid_valid_q && plan_mid_idx_q == tb_new.insn), clk_i, rst_ni)
+  `MVU_ASSERT(
+      PlanBeforeWalk,
+      tb_alloc |-> !(plan_in_valid_q && plan_in_idx_q == tb_new.insn) && !(plan_mid_valid_q && plan_mid_idx_q == tb_new.insn),
+      clk_i, rst_ni)
   `MVU_ASSERT(ResolveInsideBuffer, tb_ptr_t'(tb_res_q - tb_head) <= tb_ptr_t'(tb_tail_q - tb_head),
               clk_i, rst_ni)
 

@@ -182,8 +182,9 @@ module mvu_lsu_addr_send
   assign head_planned = head_seg && !head_insn.masked;
   assign plan_bytes = txn_new.first ? plan_first_bytes_i[head_entry.insn] :
       plan_rest_bytes_i[head_entry.insn];
-  assign plan_last = txn_new.first ? plan_first_last_i[head_entry.insn] :
-      SEG_OFFSET_W'(scale(head_insn.vl - 1'b1, head_insn.eew));
+  assign plan_last = txn_new.first ? plan_first_last_i[head_entry.insn] : SEG_OFFSET_W'(scale(
+      head_insn.vl - 1'b1, head_insn.eew
+  ));
   assign plan_elems = VL_W'(plan_bytes >> head_insn.eew);
 
   // Segment run being joined
@@ -261,14 +262,14 @@ module mvu_lsu_addr_send
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cover_valid_q <= 1'b0;
-      cover_insn_q <= '0;
-      cover_slot_q <= '0;
-      cover_left_q <= '0;
+      cover_insn_q  <= '0;
+      cover_slot_q  <= '0;
+      cover_left_q  <= '0;
     end else if (head_start && head_planned) begin
       cover_valid_q <= plan_elems > VL_W'(1);
-      cover_insn_q <= head_entry.insn;
-      cover_slot_q <= head_insn.slot;
-      cover_left_q <= plan_elems - 1'b1;
+      cover_insn_q  <= head_entry.insn;
+      cover_slot_q  <= head_insn.slot;
+      cover_left_q  <= plan_elems - 1'b1;
     end else if (cover_dead) begin
       cover_valid_q <= 1'b0;
     end else if (head_absorb || (head_out_any && head_covered)) begin
@@ -317,8 +318,9 @@ module mvu_lsu_addr_send
 
   `MVU_ASSERT(TxnStable, txn_valid_o && !txn_ready_i && !txn_flushed |=> txn_valid_o && $stable
                          (txn_o), clk_i, rst_ni)
-  `MVU_ASSERT(DeadNeverSends, txn_valid_o && !$past(txn_valid_o) |-> !slot_flushed(
-              $past(flush_i), txn_o.slot), clk_i, rst_ni)
+  `MVU_ASSERT(DeadNeverSends, txn_valid_o && !$past(txn_valid_o) |-> !slot_flushed($past(flush_i),
+                                                                                   txn_o.slot),
+              clk_i, rst_ni)
   `MVU_ASSERT(HeadNotPastResolve, data_send || data_drop |-> tb_head_q != tb_res_i || res_go_i,
               clk_i, rst_ni)
   `MVU_ASSERT(SendResolvedRun, send_o |-> head_outcome inside {TB_MOVE, TB_END}, clk_i, rst_ni)
@@ -329,8 +331,9 @@ module mvu_lsu_addr_send
               rst_ni)
   `MVU_ASSERT(CoverEndsAtLast, head_live && head_covered && head_entry.last |-> cover_left_q == 1,
               clk_i, rst_ni)
-  `MVU_ASSERT(PlannedRunInPage,
-              head_start && head_planned |-> plan_elems != '0 &&
-              13'(head_entry.vaddr[11:0]) + 13'(plan_bytes) <= 13'h1000, clk_i, rst_ni)
+  `MVU_ASSERT(
+      PlannedRunInPage,
+      head_start && head_planned |-> plan_elems != '0 && 13'(head_entry.vaddr[11:0]) + 13'(plan_bytes) <= 13'h1000,
+      clk_i, rst_ni)
 
 endmodule
