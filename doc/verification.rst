@@ -552,6 +552,10 @@ points.
    * - ``top/top mem_reset``, ``top/top mem_segment_beats``
      - resets in the middle of long accesses, and the beats of unit-stride
        segment accesses
+   * - ``top/top seg_fault_kill``, ``top/top seg_fault_kill_sweep``
+     - segment loads and stores that fault on a later page with younger
+       memory instructions behind them, killed 0 to 4 cycles after the trap
+       response and retried once the handler maps the page
 
 Invariants
 ==========

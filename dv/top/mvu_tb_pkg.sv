@@ -534,6 +534,12 @@ package mvu_tb_pkg;
     int        kill_after_delay;
     int        kill_after_fault = -1;
 
+    // Cycles from a trap response to the core's kill, 0 for the same cycle.
+    // The next traps take theirs from trap_kill_next and then from
+    // trap_kill_after, and below 0 the core draws one from 0 to 4.
+    int        trap_kill_after = -1;
+    int        trap_kill_next[$];
+
     // Program item the core presents from the cycle after its next kill_i
     // and keeps up until accepted; the instructions that kill flushes are
     // dropped, as when a handler does not return
@@ -598,6 +604,10 @@ package mvu_tb_pkg;
       test_name = name;
       rng = new(64'(seed_value) * 64'd1_000_003 + 64'd17);
       model = new();
+    endfunction
+
+    function int next_trap_kill();
+      return trap_kill_next.size() > 0 ? trap_kill_next[0] : trap_kill_after;
     endfunction
 
     function void progress();

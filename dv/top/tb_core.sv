@@ -149,6 +149,8 @@ module tb_core
       trap_index = head.index;
       trap_resp = expected;
       kill_delay = rng.range(0, 3);
+      if (env.next_trap_kill() > 0) kill_delay = env.next_trap_kill() - 1;
+      if (env.trap_kill_next.size() > 0) void'(env.trap_kill_next.pop_front());
     end
   endfunction
 
@@ -410,7 +412,8 @@ module tb_core
       issue_q <= next_req;
       issue_index_q <= next_index;
       resp_ready_q <= !rng.chance(env.resp_stall_pct);
-      kill_same_pick_q <= rng.chance(env.kill_same_cycle_pct);
+      kill_same_pick_q <= env.next_trap_kill() < 0 ? rng.chance(env.kill_same_cycle_pct) :
+                          env.next_trap_kill() == 0;
       trap_taken_q <= trap_taken;
     end
   end

@@ -348,6 +348,7 @@ module tb_top
   `include "tb_top_bus_error_tests.svh"
   `include "tb_top_order_tests.svh"
   `include "tb_top_war_tests.svh"
+  `include "tb_top_trap_kill_tests.svh"
   /* verilator lint_on IMPURE */
 
   // Debugging aid only: +dut_assert_off silences the design's own assertions

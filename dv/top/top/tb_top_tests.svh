@@ -1878,6 +1878,7 @@
         if (!found) run_bus_error_test(name, found);
         if (!found) run_order_test(name, found);
         if (!found) run_war_test(name, found);
+        if (!found) run_trap_kill_test(name, found);
         if (!found) env.fail($sformatf("unknown test %s", name));
       end
     endcase
