@@ -320,6 +320,11 @@ with the load rings cut to 4 runs and 2 permission ranges.
      - unit-stride segment accesses move one beat per line and write each
        group once, and their register layout at EMUL 2, resumed inside a
        group and across a page boundary inside a segment
+   * - ``unit/lsu segment_first_burst``
+     - unit-stride segment loads, stores and fault-only-first loads at every
+       EEW raise their first AR or AW within 24 cycles of their first
+       translation (64 when masked), also resumed and from just before a page
+       end
    * - ``unit/lsu/ring4 random``, ``unit/lsu/ring4 ff``,
        ``unit/lsu/ring4 flush``, ``unit/lsu/ring4 flush_busy``,
        ``unit/lsu/ring4 drain``, ``unit/lsu/ring4 order``,
@@ -571,6 +576,10 @@ points.
    * - ``top/top mem_reset``, ``top/top mem_segment_beats``
      - resets in the middle of long accesses, and the beats of unit-stride
        segment accesses
+   * - ``top/top seg_fault_kill``, ``top/top seg_fault_kill_sweep``
+     - segment loads and stores that fault on a later page with younger
+       memory instructions behind them, killed 0 to 4 cycles after the trap
+       response and retried once the handler maps the page
 
 Invariants
 ==========

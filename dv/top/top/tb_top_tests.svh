@@ -1880,6 +1880,7 @@
         if (!found) run_war_test(name, found);
         if (!found) run_bw_test(name, found);
         if (!found) run_progress_test(name, found);
+        if (!found) run_trap_kill_test(name, found);
         if (!found) env.fail($sformatf("unknown test %s", name));
       end
     endcase
