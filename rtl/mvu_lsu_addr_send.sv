@@ -318,9 +318,8 @@ module mvu_lsu_addr_send
 
   `MVU_ASSERT(TxnStable, txn_valid_o && !txn_ready_i && !txn_flushed |=> txn_valid_o && $stable
                          (txn_o), clk_i, rst_ni)
-  `MVU_ASSERT(DeadNeverSends, txn_valid_o && !$past(txn_valid_o) |-> !slot_flushed($past(flush_i),
-                                                                                   txn_o.slot),
-              clk_i, rst_ni)
+  `MVU_ASSERT(DeadNeverSends, txn_valid_o && $past(!txn_valid_o || txn_ready_i) |-> !slot_flushed(
+                              $past(flush_i), txn_o.slot), clk_i, rst_ni)
   `MVU_ASSERT(HeadNotPastResolve, data_send || data_drop |-> tb_head_q != tb_res_i || res_go_i,
               clk_i, rst_ni)
   `MVU_ASSERT(SendResolvedRun, send_o |-> head_outcome inside {TB_MOVE, TB_END}, clk_i, rst_ni)
