@@ -9,10 +9,12 @@ the budgets, and reported each with a case that fails. Rows R1 to R14 are
 their findings, and every one was fixed in the plan before the RTL was
 written. A second review of the plan and the requirements found S1 to S6.
 Their fixes went into the specification and the RTL as the units were
-written, and the table gives the test that shows each one. Rows V1 to V4
+written, and the table gives the test that shows each one. Rows V1 to V7
 were added during verification. The fixes of V1 and V4 give the rules of
 the specification that answer them, and V2 and V3 were fixed in the RTL
-after seed sweeps of the random top-level tests found them.
+after seed sweeps of the random top-level tests found them. V5 to V7 were
+found at the block's ports with legal input, and their fixes changed the
+memory units.
 
 The last column names the lines of ``dv/tests.list`` that show each fix, as
 ``<bench> <test> <seed>``. For example ``unit/issue r5_vxsat 1`` runs the test
@@ -289,3 +291,46 @@ named line is not in the list.
        readers directly, so V1 holds.
      - ``top/top vl0_chain 1``, ``unit/seq vl0_free 1``,
        ``unit/issue decode 1`` (cases with no active element)
+   * - V5
+     - ``vsseg2e8.v v8, (a0)`` at e8 m4 with vl 256 on one page, the core
+       killing 200 cycles after the store is accepted and 200 cycles after
+       each ``kill_done_o``. The field elements of a unit-stride segment
+       access were joined into one run that left only when it was full, so
+       the first write burst waited for all 512 field elements of the
+       pre-pass. Every kill came first and flushed the store, which never
+       responded. ``vlseg8e8.v`` and ``vlseg2e8ff.v`` hung the same way.
+     - high
+     - An unmasked unit-stride segment access is cut into at most two runs
+       at the page end or 16 lines on, planned after dispatch, and each run
+       leaves when its first field element is translated. A masked one ends
+       its first joined run at its first 32-byte line (architecture
+       document, section "Unit-stride segment accesses").
+     - ``top/top mem_seg_kill 1``, ``top/top mem_kill_kinds_single 1``,
+       ``mem_kill_kinds_seg_unit 1``, ``mem_kill_kinds_seg_strided 1``,
+       ``mem_kill_kinds_seg_indexed 1``, ``unit/lsu segment_first_burst 1``
+   * - V6
+     - A ``vle64.v``/``vse64.v`` copy at e64 m8 over 48 KiB, source page k
+       at frame F + 2k and destination page k at frame F + 2k + 1, against
+       a 40-cycle memory. Completed stores were kept as two merged byte
+       spans, so a span grew across the source frames between its
+       destination frames and the loads waited for write responses to
+       other pages. The copy moved about 60 % of 32 bytes per cycle.
+     - medium
+     - A load waits only on the runs of older stores not yet cut into
+       bursts and on the outstanding write bursts, each kept by its 4 KiB
+       page and line range (architecture document, section "Ordering").
+     - ``top/top copy_bw_interleaved 1`` to ``4``,
+       ``top/top copy_bw_scattered 1`` to ``4``,
+       ``unit/lsu bandwidth_frames 1`` to ``4``, ``unit/lsu order_frames 1``
+   * - V7
+     - ``vlseg3e8.v v8, (a0)`` that traps on its second page, with younger
+       stores behind it and ``kill_i`` 2 cycles after the trap response.
+       The assertion ``DeadNeverSends`` took the slot of the run sent
+       before, not of the run raised in the flush cycle, and stopped the
+       simulation on legal input.
+     - low
+     - The check takes the flush of the previous cycle and the slot of the
+       run raised now, also for a run loaded while the previous one is
+       taken. The design was right.
+     - ``top/top seg_fault_kill 1``, ``top/top seg_fault_kill_sweep 1`` to
+       ``3``
