@@ -77,13 +77,15 @@
   // A strided segment load faults at segment 9 and is retried, then a
   // unit-stride segment load faults at segment 29 field 1 with four
   // whole-register stores behind it. Every ready is high, the TLB answers in
-  // one cycle and the memory in 20. Each round has pages of its own, so
-  // nothing drains between the two loads, and starts behind a few vsetvli
-  // that move the loads to other slots.
-  task automatic seg_fault_round(int number, int first_delay, int second_delay, int pad);
+  // one cycle and the memory in 20. Each round has pages of its own and
+  // starts behind a few vsetvli that move the loads to other slots. With
+  // drain set the core waits for the retried load to retire before it
+  // presents the second vsetvli, otherwise it presents everything at once.
+  task automatic seg_fault_round(int number, int first_delay, int second_delay, int pad,
+                                 bit drain);
     /*verilator no_inline_task*/
-    bit [63:0] strided_base = VA_HOLE + 64'(number) * 64'h10_0000;
-    bit [63:0] unit_base = strided_base + 64'h8_0000;
+    bit [63:0] strided_base = VA_HOLE + 64'(number) * 64'h2_0000;
+    bit [63:0] unit_base = strided_base + 64'h1_0000;
     int        page = number % 8;
     env.map(strided_base + 64'h7000, PA_DATA + 48'(page * 4096));
     env.map(unit_base, PA_DATA + 48'((page + 8) * 4096));
@@ -94,6 +96,7 @@
     repeat (pad) env.add(vsetvli(X_T0, 5'd0, '0, vtypei(8, 0)));
     env.add(vsetvli(X_T0, 5'd0, '0, vtypei(8, 0)));
     env.add(strided(1'b0, 8, 4, 16, strided_base + 64'h7dc0, 64'd64));
+    if (drain) env.add(ctl_item(IT_DRAIN));
     env.add(vsetvli(X_T0, 5'd0, '0, vtypei(8, 0)));
     env.add(segment(1'b0, 8, 3, 8, unit_base + 64'hfa8));
     add_check();
@@ -103,11 +106,15 @@
                          env.trap_kill_next.size()));
   endtask
 
+  // The last pass adds gaps between the instructions the core presents, so
+  // the stores reach the block at other distances from the fault
   task automatic test_seg_fault_kill();
     /*verilator no_inline_task*/
     int pads = 1;
+    int gap_pct = 30;
     int number = 0;
     void'($value$plusargs("pads=%d", pads));
+    void'($value$plusargs("gap_pct=%d", gap_pct));
     prologue();
     quiet_world();
     env.mem_lat_min = 20;
@@ -115,11 +122,15 @@
     env.trap_policy = TRAP_RETRY;
     run_program();
 
-    for (int pad = 0; pad < pads; pad++)
-      for (int first_delay = 0; first_delay <= 4; first_delay++)
-        for (int second_delay = 0; second_delay <= 4; second_delay++)
-          seg_fault_round(number++, first_delay, second_delay, pad);
-    check_trap_kills(10 * pads);
+    for (int pass = 0; pass < 3; pass++) begin
+      env.issue_gap_pct = pass == 2 ? gap_pct : 0;
+      for (int pad = 0; pad < pads; pad++)
+        for (int first_delay = 0; first_delay <= 4; first_delay++)
+          for (int second_delay = 0; second_delay <= 4; second_delay++)
+            seg_fault_round(number++, first_delay, second_delay, pad, pass != 1);
+    end
+    env.issue_gap_pct = 0;
+    check_trap_kills(30 * pads);
     finish();
   endtask
 
