@@ -2510,6 +2510,20 @@ each group it touches and enables no byte for a field that has no element.
 The load merge is still about 2,500 cells larger than before whole-beat
 segments.
 
+A masked unit-stride segment access joins its field elements into runs as
+they resolve, so its first burst waits for the field elements of its first
+32-byte line, up to 32 cycles at EEW 8 (``unit/lsu segment_first_burst 1``
+allows 64 cycles from the first translation for these cases, against 24 for
+unmasked ones). Before the first translation the pre-pass also steps through
+leading inactive segments one per cycle, as it does for strided accesses. The
+specification bounds neither delay, and both are far inside the 200-cycle
+kill gap of the forward-progress tests.
+
+The run plan of unmasked unit-stride segment accesses added about 2,400
+cells to ``mvu_lsu_addr`` (42,880 against 40,438), mostly its per-slot plan
+registers and the multiply that finds the segment of the first run's last
+byte.
+
 Kill behind a committed load
 ----------------------------
 
