@@ -579,7 +579,9 @@ points.
    * - ``top/top seg_fault_kill``, ``top/top seg_fault_kill_sweep``
      - segment loads and stores that fault on a later page with younger
        memory instructions behind them, killed 0 to 4 cycles after the trap
-       response and retried once the handler maps the page
+       response and retried once the handler maps the page, also with every
+       slot taken so that younger stores reuse the slots of older loads that
+       have just retired
 
 Invariants
 ==========

@@ -81,8 +81,14 @@
   // starts behind a few vsetvli that move the loads to other slots. With
   // drain set the core waits for the retried load to retire before it
   // presents the second vsetvli, otherwise it presents everything at once.
+  //
+  // With fill set, three more whole-register stores go ahead of the dump, so
+  // the last dump stores wait for free slots and take over those of the
+  // retried load and the vsetvli once they retire. The kill then flushes the
+  // slot of the last run sent before the unit-stride load, while that load
+  // still has runs of its own to send.
   task automatic seg_fault_round(int number, int first_delay, int second_delay, int pad,
-                                 bit drain);
+                                 bit drain, bit fill);
     /*verilator no_inline_task*/
     bit [63:0] strided_base = VA_HOLE + 64'(number) * 64'h2_0000;
     bit [63:0] unit_base = strided_base + 64'h1_0000;
@@ -99,6 +105,8 @@
     if (drain) env.add(ctl_item(IT_DRAIN));
     env.add(vsetvli(X_T0, 5'd0, '0, vtypei(8, 0)));
     env.add(segment(1'b0, 8, 3, 8, unit_base + 64'hfa8));
+    if (fill)
+      for (int r = 8; r < 32; r += 8) env.add(vs_whole(8, r, VA_DUMP + 64'h800 + 64'(r * 64)));
     add_check();
     run_program();
     if (env.trap_kill_next.size() != 0)
@@ -106,8 +114,9 @@
                          env.trap_kill_next.size()));
   endtask
 
-  // The last pass adds gaps between the instructions the core presents, so
-  // the stores reach the block at other distances from the fault
+  // The third pass adds gaps between the instructions the core presents, so
+  // the stores reach the block at other distances from the fault. The last
+  // pass fills every slot.
   task automatic test_seg_fault_kill();
     /*verilator no_inline_task*/
     int pads = 1;
@@ -122,12 +131,12 @@
     env.trap_policy = TRAP_RETRY;
     run_program();
 
-    for (int pass = 0; pass < 3; pass++) begin
+    for (int pass = 0; pass < 4; pass++) begin
       env.issue_gap_pct = pass == 2 ? gap_pct : 0;
       for (int pad = 0; pad < pads; pad++)
         for (int first_delay = 0; first_delay <= 4; first_delay++)
           for (int second_delay = 0; second_delay <= 4; second_delay++)
-            seg_fault_round(number++, first_delay, second_delay, pad, pass != 1);
+            seg_fault_round(number++, first_delay, second_delay, pad, pass % 2 == 0, pass == 3);
     end
     env.issue_gap_pct = 0;
     check_trap_kills(30 * pads);
