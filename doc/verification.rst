@@ -2307,19 +2307,20 @@ of it.
    * - ``mvu_perm``
      - 7.7 %
      - It registers every port now and was 70,797 cells before.
+   * - ``mvu_lsu_addr``
+     - 7.2 %
+     - Most of the excess is the run plan of unmasked unit-stride segment
+       accesses (see `Unit-stride segment accesses`_).
    * - ``mvu_vrf``
      - 6.6 %
      - About 3,000 cells are buffers on operand fields that are constant
        zero, because a requester never reads that operand. The unit's ports
        force these fields on it.
-   * - ``mvu_lsu_data``
-     - 5.1 %
-     -
    * - ``mvu_fdiv``
      - 1.3 %
      -
-   * - ``mvu_lsu_addr``
-     - 1.1 %
+   * - ``mvu_lsu_data``
+     - 0.9 %
      -
 
 ``mvu_perm`` meets 400 MHz alone with +511 ps (``make synth-mvu_perm``),
@@ -2521,10 +2522,9 @@ leading inactive segments one per cycle, as it does for strided accesses. The
 specification bounds neither delay, and both are far inside the 200-cycle
 kill gap of the forward-progress tests.
 
-The run plan of unmasked unit-stride segment accesses added about 2,400
-cells to ``mvu_lsu_addr`` (42,880 against 40,438), mostly its per-slot plan
-registers and the multiply that finds the segment of the first run's last
-byte.
+The run plan of unmasked unit-stride segment accesses takes about 2,400
+cells of ``mvu_lsu_addr``, mostly its per-slot plan registers and the
+multiply that finds the segment of the first run's last byte.
 
 Kill behind a committed load
 ----------------------------

@@ -96,6 +96,8 @@ are scheduled (section "Results in detail") and how CI samples the FP vectors
 |---|---|---|---|
 | copy bandwidth, vle64/vse64 at LMUL 8, 40-cycle memory, unit testbench | 80% of 32 B/cycle per channel | read 84.5%, write 84.0% | `make test` (`unit/lsu bandwidth 1`) |
 | copy bandwidth, same kernel at the top level | 80% of 32 B/cycle per channel | read 86.1%, write 86.1% | `make test` (`top/top copy_bw 1`) |
+| copy bandwidth, 48 KiB at the top level, source and destination frames interleaved (frame F + 2k and F + 2k + 1), four placements | 80% of 32 B/cycle per channel | read and write 85.8% to 86.9% | `make test` (`top/top copy_bw_interleaved 1` to `4`) |
+| copy bandwidth, same copy on frames scattered at random over the physical space, four placements | 80% of 32 B/cycle per channel | read and write 85.8% to 86.9% | `make test` (`top/top copy_bw_scattered 1` to `4`) |
 | chaining, producer's first write to consumer's first read, at the ports | 3 cycles | 3 cycles | `make test` (`top/top chain_latency 1`) |
 | chaining inside the block, first `wr_done` of a group to its first approved read | 3 cycles | 1 cycle (ALU to ALU, load to ALU), 3 cycles (ALU to store at LMUL 8) | `make test` (`top/top chain_latency 1`) |
 | chaining of reductions and slide-ups on a producer, first write to first read | 3 cycles | 1 cycle (vadd to vredsum, vfadd to vfredosum and vfredusum, vadd to vslideup, LMUL 8) | `make test` (`top/top perm_chain_latency 1`) |
@@ -142,8 +144,8 @@ redesigned.
 | `mvu_fma` | 152,980 | 155,000 | +633 ps |
 | `mvu_fdiv` | 106,357 | 105,000 | +513 ps |
 | `mvu_perm` | 75,409 | 70,000 | +511 ps |
-| `mvu_lsu_addr` | 40,438 | 40,000 | +420 ps |
-| `mvu_lsu_data` | 68,312 | 65,000 | +377 ps |
+| `mvu_lsu_addr` | 42,880 | 40,000 | +401 ps |
+| `mvu_lsu_data` | 65,573 | 65,000 | +445 ps |
 | `mvu_top`, whole, `make synth` | 820,919 | about 800,000 | +223 ps (no failing endpoint) |
 
 In the whole-design run, paths between units meet the clock by +314 ps or
@@ -191,7 +193,8 @@ the longer story where there is one.
   committed load responds only when its whole pre-pass has cleared.
 - Five units are past their cell budget, all within a tenth of it (area
   table). Part of the excess of `mvu_vrf` is buffers on operand fields that
-  are constant zero, which the unit's ports force on it.
+  are constant zero, which the unit's ports force on it, and most of that of
+  `mvu_lsu_addr` is the run plan of unmasked unit-stride segment accesses.
 - `mvu_perm` lost about 6% of its throughput in `unit/perm compress 1` and
   `scalar 1` to the registers on its ports.
 - Four channels between units (`wr_done`, `vrf_rq_valid`, `rq_ready` and
@@ -249,8 +252,13 @@ the longer story where there is one.
   cycles for a kill, 20 for the reissue, 40 per element), and the test assumes
   a translation buffer of fewer than 64 entries, which the specification does
   not give.
-- A load may wait longer than it needs behind completed stores, because
-  completed stores are kept as two byte spans.
+- A store waits for every older load whose lowest-to-highest byte range
+  overlaps it, so on scattered frames a store can wait for the data of an
+  older load whose pages lie on both sides of its own.
+- A masked unit-stride segment access joins its field elements into runs as
+  they resolve, so its first bus request waits for the field elements of
+  its first 32-byte line (up to 32 cycles at EEW 8), where an unmasked one
+  needs only its first translation.
 - Only an instruction whose element count leaves no body (vl 0, or `vstart`
   at or past that count) gives up its register groups at decode. A
   `vslideup` by vl or more and an instruction whose mask enables no element
