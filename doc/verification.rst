@@ -1589,6 +1589,17 @@ every mutant.
      - 928 s
      - 6,265 s
      - passed
+   * - ``.ci/run`` on a clean clone of this build's final RTL with an
+       empty HOME, 8 cores, beside a whole-design synthesis and bench
+       builds of other work
+     - 961 s
+     - 6,070 s
+     - passed
+   * - the same with the final tests, pinned to cores 0 and 1 with every
+       other process kept off them
+     - 2,867 s
+     - 5,704 s
+     - passed
 
 The checks of the first eight-core run took these wall and CPU times.
 
@@ -1641,14 +1652,12 @@ instructions over 318,672 cycles, and the program has to be shortened.
 
 On two cores one slot holds the coverage builds and the other the mutants
 until the builds are done, and then every job shares both, so the slots
-stay busy and the wall time is about half the CPU time. From this run's
-6,548 s we estimate about 3,300 s, or 3,100 s from the second run's
-6,253 s, and less on cores of its own, where the
-earlier two-core run used 6,077 s of CPU with the ``-O2`` builds. On eight
-cores of its own the CPU time gives about 820 s. The longest chain fits in
-that time: the top-level bench's verilation (133 s in the six-core run),
-its compile of 506 s of CPU over the free slots and its runs of 1,039 s of
-CPU over up to eight slots, the longest 77 s.
+stay busy and the wall time is about half the CPU time. Pinned to two cores,
+this build's run took 2,867 s: coverage 2,591 s, mutants 2,022 s, elab
+237 s, formal 253 s and lint 80 s, with the top-level bench built in 400 s
+and no line past 66 s (``top/top spike 10``). On eight cores the longest
+chain is the top-level bench's verilation, its compile over the free slots
+and its runs over up to eight slots, the longest about 66 s.
 
 Elaboration checks
 ==================
@@ -2291,7 +2300,10 @@ Unit synthesis
 --------------
 
 Each row of the area table is one unit synthesized alone with
-``make synth-<unit>`` on this build's RTL, after the unit-boundary registers.
+``make synth-<unit>``. The two memory units were synthesized on this build's
+RTL. The RTL of the other eight has not changed since their rows were
+measured, apart from one assertion of ``mvu_imul``, which synthesis does not
+read.
 The cell counts leave out the register-file macros, and in ``mvu_lsu_data``
 the two field buffers of the segment path and the error-address table of its
 read ids are such macros. Five units are past their budget, all within a tenth
@@ -2333,21 +2345,12 @@ Whole-design synthesis
 ----------------------
 
 ``make synth`` of the whole of ``mvu_top`` meets 400 MHz on this build's RTL.
-It gives 820,919 cells, and the worst setup slack at the slow corner is
-+223 ps, with no failing endpoint of 74,841. The least slack is inside
-``mvu_ialu``, on the fanout of a step register into the lane results. Paths
-between units meet the clock by +314 ps or more (a register-file macro of
-``mvu_fma`` into the operand registers of ``mvu_perm``), and the ports by
-+1,208 ps. An earlier run of this build, before the read hold of V3 and the
-empty-body release of V4, gave 817,042 cells and the same +223 ps.
-
-The run at the start of this build missed the clock by 186 ps in that mask
-engine. Its paths ran from the head pointer of the beat-slot queue through a
-read of the instruction table into the step logic
-(``mvu_perm_mask_step``) and its write registers. The engine now queues the
-fields a beat needs (op, SEW, vm and vd) behind a head register when its step
-is issued, so the step logic starts from a register. ``make synth-mvu_perm``
-went from +85 ps to +511 ps with it.
+It gives 823,416 cells, and the worst setup slack at the slow corner is
++158 ps, with no failing endpoint of 75,406. The least slack is inside
+``mvu_ialu``, on the fanout of a step register into its write register.
+Paths between units meet the clock by +382 ps or more (a register-file macro
+of ``mvu_fma`` into the gather engine of ``mvu_perm``), and the ports by
++1,166 ps.
 
 .. list-table::
    :header-rows: 1
@@ -2357,34 +2360,34 @@ went from +85 ps to +511 ps with it.
      - Cells
      - Worst setup slack
    * - ``mvu_fma``
-     - 154,488
-     - +627 ps
+     - 154,330
+     - +633 ps
    * - ``mvu_imul``
-     - 132,247
+     - 134,182
      - +721 ps
    * - ``mvu_fdiv``
-     - 108,241
-     - +472 ps
+     - 106,801
+     - +466 ps
    * - ``mvu_vrf``
-     - 106,556
-     - +505 ps
+     - 106,746
+     - +508 ps
    * - ``mvu_perm``
-     - 76,018
-     - +314 ps
+     - 74,955
+     - +303 ps
    * - ``mvu_lsu_data``
-     - 66,258
-     - +491 ps
+     - 65,779
+     - +313 ps
    * - ``mvu_seq``
      - 54,419
-     - +925 ps
+     - +895 ps
    * - ``mvu_ialu``
-     - 49,460
-     - +223 ps
+     - 50,048
+     - +158 ps
    * - ``mvu_lsu_addr``
-     - 39,844
+     - 42,683
      - +367 ps
    * - ``mvu_issue``
-     - 33,387
+     - 33,472
      - +643 ps
    * - top level
      - 1
@@ -2399,25 +2402,25 @@ The largest parts in that run are these.
    * - Part
      - Cells
    * - lanes of ``mvu_fma``
-     - 144,281
+     - 144,123
    * - lanes of ``mvu_fdiv``
-     - 94,753
+     - 93,313
    * - lanes of ``mvu_imul``, and its divider
-     - 94,338 and 17,676
+     - 96,273 and 17,676
    * - operand collectors of ``mvu_vrf``
-     - 83,048
+     - 83,206
    * - scoreboard of ``mvu_seq``
      - 39,230
    * - lanes of ``mvu_ialu``
-     - 34,976
+     - 35,564
    * - load and store sides of ``mvu_lsu_data``
-     - 34,055 and 30,195
+     - 34,597 and 29,174
    * - walker of ``mvu_lsu_addr``
      - 18,897
    * - retire table of ``mvu_issue``
-     - 15,434
-   * - the three engines of ``mvu_perm``
-     - 25,080, 24,873 and 18,387
+     - 15,519
+   * - reduction, move and mask engines of ``mvu_perm``
+     - 24,873, 24,444 and 17,960
 
 The netlist tests (see `Netlist tests`_) pass on this netlist.
 

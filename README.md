@@ -146,10 +146,10 @@ redesigned.
 | `mvu_perm` | 75,409 | 70,000 | +511 ps |
 | `mvu_lsu_addr` | 42,880 | 40,000 | +401 ps |
 | `mvu_lsu_data` | 65,573 | 65,000 | +445 ps |
-| `mvu_top`, whole, `make synth` | 820,919 | about 800,000 | +223 ps (no failing endpoint) |
+| `mvu_top`, whole, `make synth` | 823,416 | about 800,000 | +158 ps (no failing endpoint) |
 
-In the whole-design run, paths between units meet the clock by +314 ps or
-more, and the ports by +1,208 ps (verification plan, section "Whole-design
+In the whole-design run, paths between units meet the clock by +382 ps or
+more, and the ports by +1,166 ps (verification plan, section "Whole-design
 synthesis").
 
 ### Layout
@@ -270,12 +270,13 @@ the longer story where there is one.
   cannot show a livelock under repeated kills.
 - The runners' limits are wall time, so other work on the machine can push a
   run past them (verification plan, section "CI time").
-- `.ci/run` with this build's schedule was not run pinned to two cores, so
-  the two-core figure (CI row) is from the earlier schedule and an estimate
-  from the CPU time.
-- `top/top spike 10` took 161 s and 175 s in two eight-core runs beside
-  other work (77 s on an idle machine), past the 150 s a line may take on a
-  loaded machine, because it replays 368 instructions over about 320,000
-  cycles. Its program is not shortened yet.
+- `top/top spike 10` replays 368 instructions over about 320,000 cycles and
+  takes about 65 s of CPU, so on a loaded machine it has run past the 150 s
+  a line may take (161 s and 175 s in two eight-core runs beside other
+  work). Its program is not shortened yet.
+- The specification gives no number for the time from an access's first
+  translation to its first bus request, so the forward-progress tests bound
+  it only by their 200-cycle kill gap and the unit test by 24 cycles (64
+  when masked).
 - Mutant M36 left the table, because the multiplier line it changed is gone
   (its writes now leave from a register). No row was drawn in its place.
