@@ -1785,25 +1785,16 @@ fair comparison.
      - 131 s
      - 1.3 GB
 
-Both targets pass on the netlist of this build's whole-design run (820,919
+Both targets pass on the netlist of this build's whole-design run (823,416
 cells with the register-file macros, see `Whole-design synthesis`_).
-``make netlist-test`` wrote the netlist with its cells in place in 21 s,
-built the testbench on it in Verilator in 937 s at a peak of 6.6 GB, and
-``top/top smoke 1`` passed on it in 5 s. ``make netlist-reset`` built it in
-Icarus in 74 s at a peak of 9.5 GB and ran in 49 s, and all 12 control
-outputs, ``resp_o`` included, were known after reset. Both also passed on
-the netlist of an earlier run of this build (817,042 cells), before the read
-hold of V3 and the empty-body release of V4.
-
-They also passed on the previous build's netlist (795,178 cells and 44
-register-file macros). There the cells were written in place in 44 s.
-Verilator then built the testbench in 1,062 s (90 s elaboration, 517 s
-conversion and 381 s of C++ on two jobs) at a peak of 6.4 GB, and
-``top/top smoke 1`` ran its 628 cycles and 22 responses in 10 s.
-``make netlist-reset`` built in Icarus in 142 s at a peak of 9.3 GB and ran
-in 90 s. Verilator reports ``UNOPTFLAT`` on the output vector of the
-decoder and a few nets that feed it, because it orders a vector as one
-signal. Elaboration finds no combinational loop in the RTL.
+``make netlist-test`` wrote the netlist with its cells in place in 22 s,
+built the testbench on it in Verilator in 726 s at a peak of 6.7 GB, and
+``top/top smoke 1`` passed on it in 4 s. ``make netlist-reset`` built it in
+Icarus in 81 s at a peak of 9.6 GB and ran in 48 s, and all 12 control
+outputs, ``resp_o`` included, were known after reset. Verilator reports
+``UNOPTFLAT`` on the output vector of the decoder and a few nets that feed
+it, because it orders a vector as one signal. Elaboration finds no
+combinational loop in the RTL.
 
 With ``NETLIST_UNIT=<unit>`` both targets take the netlist of
 ``make synth-<unit>`` instead. ``netlist-test`` then runs it in place of that
