@@ -1600,6 +1600,11 @@ every mutant.
      - 2,867 s
      - 5,704 s
      - passed
+   * - the same on the final commit of this build, 8 cores with no other
+       work
+     - 862 s
+     - 6,151 s
+     - passed
 
 The checks of the first eight-core run took these wall and CPU times.
 
@@ -2281,11 +2286,12 @@ Build of each figure
 The figures of the measured-results table that ``make test`` or ``make
 coverage`` measures were read from the logs of one ``.ci/run`` on this
 build's RTL, the eight-core run of the CI row. Later commits of the build
-changed the documents only. The rows of the acceptance runs of ``make
-fpvec``, the top-level testbench speed, the long random runs of ``make
-long``, the protocol models of ``make model`` come from earlier builds and were not
-run again on this one. The equivalence proofs of mutants M02 and M09 were
-run again on this build's RTL.
+changed the documents only. The long random runs of ``make long`` and the
+protocol models of ``make model`` ran on this build. The acceptance runs of
+``make fpvec`` come from earlier builds, and the RTL of the FMA, the FP
+divide unit and the reduction adder has not changed since. The equivalence
+proofs of mutants M02 and M09 ran on the RTL of ``mvu_issue`` and
+``mvu_seq``, which this build does not change.
 
 Unit synthesis
 --------------

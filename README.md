@@ -95,6 +95,7 @@ are scheduled (section "Results in detail") and how CI samples the FP vectors
 | figure | target | measured | make target |
 |---|---|---|---|
 | copy bandwidth, vle64/vse64 at LMUL 8, 40-cycle memory, unit testbench | 80% of 32 B/cycle per channel | read 84.5%, write 84.0% | `make test` (`unit/lsu bandwidth 1`) |
+| copy bandwidth in the unit testbench on interleaved and scattered frames, from a page-aligned base and from one inside the page, middle 80% of the beats | 80% of 32 B/cycle per channel | read 87.0% to 87.5%, write 85.9% to 87.5% | `make test` (`unit/lsu bandwidth_frames 1` to `4`) |
 | copy bandwidth, same kernel at the top level | 80% of 32 B/cycle per channel | read 86.1%, write 86.1% | `make test` (`top/top copy_bw 1`) |
 | copy bandwidth, 48 KiB at the top level, source and destination frames interleaved (frame F + 2k and F + 2k + 1), four placements | 80% of 32 B/cycle per channel | read and write 85.8% to 86.9% | `make test` (`top/top copy_bw_interleaved 1` to `4`) |
 | copy bandwidth, same copy on frames scattered at random over the physical space, four placements | 80% of 32 B/cycle per channel | read and write 85.8% to 86.9% | `make test` (`top/top copy_bw_scattered 1` to `4`) |
@@ -117,11 +118,11 @@ are scheduled (section "Results in detail") and how CI samples the FP vectors
 | line and branch coverage of the RTL over the test list, counted from the end of each run's first reset | 90% per unit and for the block | block 99.7% lines, 99.5% branches; lowest `mvu_vrf`, 96.7% lines and 95.1% branches | `make coverage` |
 | cover points (cover properties and covergroup bins), counted from the end of each run's first reset | every point reached | 68 of 68 properties, 218 of 218 bins | `make coverage` |
 | formal proofs | every task proved | 19 of 19 (4 more tasks run only with `FORMAL_FULL=1`) | `make formal` |
-| protocol models on the registered kill, commit and pre-pass rules | no counterexample | none (message model 106,674 states, memory-path model 57,303 states); each of the six decision variants gives its expected counterexample | `make model` |
-| mutants M02 and M09, equivalence with the design | proved equivalent or killed | both proved equivalent on this RTL (996 and 34 partitions) | `dv/mutants/proofs/prove.sh` |
-| top-level testbench speed | none | 20,936 cycles in 5.9 s of CPU (about 3,500 cycles per CPU-second, on a machine shared with other runs) | `make test` (`top/top random 1`) |
-| long random runs, 200,000 cycles each | no failure | `random`, `random_fault`, `random_units`, `random_units_fault`, `random_illegal` and `random_perm` passed, 201,343 to 224,566 cycles and 10,657 to 15,427 instructions each; `random_mem` passed at 330,595 cycles and 3,175 instructions | `make long` |
-| CI, `.ci/run` on a clean clone with an empty HOME | 30 minutes on 8 cores, 100 minutes on 2 | 8 cores with no other work: 928 s wall, 6,265 s CPU, passed (coverage 519 s, mutants 904 s, elab 228 s, formal 117 s, lint 71 s); 8 cores beside a layout and a netlist build: 1,533 s wall, 6,648 s CPU, passed; 2 cores not measured with this schedule, about 3,100 to 3,300 s estimated from the CPU time, and 3,554 s wall, 6,077 s CPU with the earlier schedule pinned to cores 0 and 1 | `.ci/run` |
+| protocol models on the registered kill, commit and pre-pass rules | no counterexample | none (message model 106,674 states, memory-path model 65,959 states); each of the six decision variants gives its expected counterexample | `make model` |
+| mutants M02 and M09, equivalence with the design | proved equivalent or killed | both proved equivalent (996 and 34 partitions) on the RTL of `mvu_issue` and `mvu_seq`, which this build does not change | `dv/mutants/proofs/prove.sh` |
+| top-level testbench speed | none | 20,744 cycles in about 4 s of CPU in the coverage build (about 5,000 cycles per CPU-second) | `make test` (`top/top random 1`) |
+| long random runs, 200,000 cycles each | no failure | `random`, `random_fault`, `random_units`, `random_units_fault`, `random_illegal` and `random_perm` passed, 201,585 to 222,216 cycles and 10,658 to 16,753 instructions each; `random_mem` passed at 205,502 cycles and 2,173 instructions | `make long` |
+| CI, `.ci/run` on a clean clone with an empty HOME | 30 minutes on 8 cores, 100 minutes on 2 | 8 cores with no other work: 862 s wall, 6,151 s CPU, passed (coverage 546 s, mutants 839 s, elab 241 s, formal 125 s, lint 62 s); pinned to cores 0 and 1: 2,867 s wall, 5,704 s CPU, passed (coverage 2,591 s, mutants 2,022 s) | `.ci/run` |
 
 Most figures of the table come from the logs of the eight-core `.ci/run` of
 the CI row, on this build's RTL. The verification plan (section "Build of
