@@ -351,6 +351,8 @@ module tb_top
   `include "tb_top_bw_tests.svh"
   `include "tb_top_progress_tests.svh"
   `include "tb_top_trap_kill_tests.svh"
+  `include "tb_top_latency_tests.svh"
+  `include "tb_top_sparse_tests.svh"
   /* verilator lint_on IMPURE */
 
   // Debugging aid only: +dut_assert_off silences the design's own assertions

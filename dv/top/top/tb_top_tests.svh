@@ -1881,6 +1881,8 @@
         if (!found) run_bw_test(name, found);
         if (!found) run_progress_test(name, found);
         if (!found) run_trap_kill_test(name, found);
+        if (!found) run_latency_test(name, found);
+        if (!found) run_sparse_test(name, found);
         if (!found) env.fail($sformatf("unknown test %s", name));
       end
     endcase
