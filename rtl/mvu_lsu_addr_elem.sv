@@ -1,8 +1,10 @@
 // Element stepper of the pre-pass walker for strided, indexed and segment
-// accesses. We hold the address of the current segment (base + i x stride, or
-// base + index[i]) and hand the walker one field element per cycle with its
-// address and mask bit. A resumed strided access first multiplies vstart by the
-// stride, one bit per cycle.
+// accesses. We hand the walker one field element per cycle with its address,
+// and pass the inactive elements of a held mask word or index group in one
+// step, so a word with no active element costs a single cycle. A strided
+// address follows the elements passed through a serial shift-add multiply of
+// the distance, one bit per cycle, and an indexed one is summed from the held
+// index group.
 `include "mvu_assert.svh"
 
 module mvu_lsu_addr_elem
@@ -68,13 +70,23 @@ module mvu_lsu_addr_elem
     endcase
   endfunction
 
+  // Lowest set bit
+  function automatic logic [ElemOffsetW-1:0] lowest_bit(input logic [MASK_STEP_W-1:0] bits);
+    logic [ElemOffsetW-1:0] result;
+    result = '0;
+    for (int index = MASK_STEP_W - 1; index >= 0; index--) begin
+      if (bits[index]) result = ElemOffsetW'(index);
+    end
+    return result;
+  endfunction
+
   logic started_q;
   logic [VL_W-1:0] mult_left_q;
+  logic [VL_W-1:0] lag_q;
   logic [XLEN-1:0] stride_shifted_q;
   logic [VL_W-1:0] elem_q;
   logic [2:0] field_q;
   logic [XLEN-1:0] seg_base_q;
-  logic seg_ready_q;
   logic chunk_held_q;
   logic [ChunkW-1:0] chunk_num_q;
   logic [MASK_STEP_W-1:0] chunk_mask_q;
@@ -86,19 +98,14 @@ module mvu_lsu_addr_elem
   logic need_chunk;
   logic [2:0] chunk_shift;
   logic [ChunkW-1:0] cur_chunk, next_chunk;
-  logic [VL_W-1:0] next_elem;
   logic chunk_hit, head_tag_ok, head_is_cur, head_is_next, head_stale;
-  logic next_in_chunk;
-  logic [ElemOffsetW-1:0] cur_offset, next_offset;
+  logic [ElemOffsetW-1:0] cur_offset;
 
   assign need_chunk = masked_i || indexed_i;
   assign chunk_shift = indexed_i ? 3'(5 - int'(index_eew_i)) : 3'd5;
-  assign next_elem = elem_q + 1'b1;
   assign cur_chunk = ChunkW'(elem_q >> chunk_shift);
-  assign next_chunk = ChunkW'(next_elem >> chunk_shift);
-  assign next_in_chunk = next_chunk == cur_chunk;
+  assign next_chunk = cur_chunk + 1'b1;
   assign cur_offset = ElemOffsetW'(elem_q) & ElemOffsetW'((6'd1 << chunk_shift) - 1'b1);
-  assign next_offset = ElemOffsetW'(next_elem) & ElemOffsetW'((6'd1 << chunk_shift) - 1'b1);
   assign chunk_hit = chunk_held_q && chunk_num_q == cur_chunk;
   assign head_tag_ok = chunk_valid_i && chunk_tag_i == tag_i;
   assign head_is_cur = head_tag_ok && chunk_num_i == cur_chunk;
@@ -106,69 +113,97 @@ module mvu_lsu_addr_elem
   assign head_stale = live_i && started_q && need_chunk && !chunk_hit && chunk_valid_i &&
       !head_tag_ok;
 
-  // Current field element
-  logic ready, active, elem_last, advance, fill;
+  // Next active element of the held chunk
+  logic [MASK_STEP_W-1:0] rest, ahead;
+  logic [ElemOffsetW:0] to_chunk_end, window, distance;
+  logic [VL_W-1:0] to_vl;
+  logic found, closing;
 
-  assign ready = live_i && started_q && mult_left_q == '0 && (!need_chunk || chunk_hit) &&
-      (!indexed_i || seg_ready_q);
-  assign active = !masked_i || chunk_mask_q[cur_offset];
-  assign elem_last = elem_q == vl_i - 1'b1 && (field_q == nf_i || !active);
+  assign rest = chunk_mask_q >> cur_offset;
+  assign to_chunk_end = (ElemOffsetW + 1)'((6'd1 << chunk_shift) - cur_offset);
+  assign to_vl = vl_i - elem_q;
+  assign window = to_vl < VL_W'(to_chunk_end) ? (ElemOffsetW + 1)'(to_vl) : to_chunk_end;
+
+  always_comb begin
+    for (int index = 0; index < MASK_STEP_W; index++) begin
+      ahead[index] = rest[index] && index != 0 && (ElemOffsetW + 1)'(index) < window;
+    end
+  end
+
+  assign found = ahead != '0;
+  assign distance = found ? (ElemOffsetW + 1)'(lowest_bit(ahead)) : to_chunk_end;
+  assign closing = !found && to_vl <= VL_W'(to_chunk_end);
+
+  // Current field element. An inactive element is passed without the walker,
+  // except when no active element is left, where it goes out as the closing
+  // empty step without waiting for its address.
+  logic at_elem, active, addr_ready, ready, skip, elem_last, advance, fill;
+
+  assign at_elem = live_i && started_q && (!need_chunk || chunk_hit);
+  assign active = !masked_i || rest[0];
+  assign addr_ready = indexed_i || (mult_left_q == '0 && lag_q == '0);
+  assign ready = at_elem && (active ? addr_ready : closing);
+  assign skip = at_elem && !active && !closing;
+  assign elem_last = active ? elem_q == vl_i - 1'b1 && field_q == nf_i : closing;
   assign advance = ready && take_i && (field_q == nf_i || !active);
   assign fill = live_i && started_q && need_chunk && !chunk_hit && head_is_cur;
 
-  // Next segment address
-  logic [XLEN-1:0] next_index, next_base;
-  logic load_next;
+  // Elements passed
+  logic [VL_W-1:0] next_elem;
+  logic new_chunk, load_next;
 
-  assign next_index = index_value(
-      next_in_chunk ? chunk_index_q : chunk_index_i, next_offset, index_eew_i
-  );
-  assign load_next = advance && need_chunk && !next_in_chunk && head_is_next;
+  assign next_elem = elem_q + (skip ? VL_W'(distance) : VL_W'(1));
+  assign new_chunk = skip ? !found : to_chunk_end == (ElemOffsetW + 1)'(1);
+  assign load_next = (advance || skip) && need_chunk && new_chunk && head_is_next;
 
-  always_comb begin
-    if (fill && indexed_i) begin
-      next_base = base_i + index_value(chunk_index_i, cur_offset, index_eew_i);
-    end else if (indexed_i) begin
-      next_base = base_i + next_index;
-    end else begin
-      next_base = seg_base_q + stride_i;
-    end
-  end
+  // Strided distance multiply. The distance still owed to the segment address
+  // waits in lag_q while the multiply is busy. A run of inactive words only
+  // adds to it, so it is multiplied once, when the skipping stops.
+  logic mult_idle, fuse, launch;
+  logic [VL_W-1:0] count;
+  logic [XLEN-1:0] addend;
+
+  assign mult_idle = mult_left_q == '0;
+  assign fuse = skip && mult_idle && lag_q == '0;
+  assign launch = mult_idle && lag_q != '0 && !skip;
+  assign count = fuse ? VL_W'(distance) : launch ? lag_q : VL_W'(1);
+  assign addend = !mult_idle ? (mult_left_q[0] ? stride_shifted_q : '0) :
+      (count[0] ? stride_i : '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       started_q <= 1'b0;
       mult_left_q <= '0;
+      lag_q <= '0;
       elem_q <= '0;
       field_q <= '0;
-      seg_ready_q <= 1'b0;
       chunk_held_q <= 1'b0;
     end else if (restart_i || !live_i) begin
       started_q <= 1'b0;
       chunk_held_q <= 1'b0;
-      seg_ready_q <= 1'b0;
     end else if (!started_q) begin
       started_q <= 1'b1;
       mult_left_q <= indexed_i ? '0 : vstart_i;
+      lag_q <= '0;
       elem_q <= vstart_i;
       field_q <= '0;
-      seg_ready_q <= !indexed_i;
     end else begin
-      if (mult_left_q != '0) begin
-        mult_left_q <= mult_left_q >> 1;
+      mult_left_q <= mult_idle ? count >> 1 : mult_left_q >> 1;
+      if (skip && !fuse) begin
+        lag_q <= lag_q + VL_W'(distance);
+      end else if (launch) begin
+        lag_q <= '0;
       end
       if (fill) begin
         chunk_held_q <= 1'b1;
-        seg_ready_q  <= 1'b1;
       end
       if (ready && take_i) begin
         field_q <= advance ? '0 : field_q + 1'b1;
       end
-      if (advance) begin
+      if (advance || skip) begin
         elem_q <= next_elem;
-        if (need_chunk && !next_in_chunk) begin
+        if (need_chunk && new_chunk) begin
           chunk_held_q <= head_is_next;
-          seg_ready_q  <= !indexed_i || head_is_next;
         end
       end
     end
@@ -179,14 +214,9 @@ module mvu_lsu_addr_elem
     if (!started_q) begin
       seg_base_q <= base_i;
       stride_shifted_q <= stride_i;
-    end else if (mult_left_q != '0) begin
-      if (mult_left_q[0]) begin
-        seg_base_q <= seg_base_q + stride_shifted_q;
-      end
-      stride_shifted_q <= stride_shifted_q << 1;
-    end else if ((fill && indexed_i) ||
-                 (advance && (!indexed_i || next_in_chunk || head_is_next))) begin
-      seg_base_q <= next_base;
+    end else if (!mult_idle || fuse || launch || advance) begin
+      seg_base_q <= seg_base_q + addend;
+      stride_shifted_q <= (mult_idle ? stride_i : stride_shifted_q) << 1;
     end
     if (fill || load_next) begin
       chunk_num_q   <= chunk_num_i;
@@ -195,18 +225,27 @@ module mvu_lsu_addr_elem
     end
   end
 
+  // Element address
+  logic [XLEN-1:0] elem_base;
   logic [1:0] fbits;
 
+  assign elem_base = indexed_i ? base_i + index_value(chunk_index_q, cur_offset, index_eew_i) :
+      seg_base_q;
   assign fbits = field_bits(nf_i);
+
+  // The closing step carries element vl - 1, where an empty entry of an
+  // element access always ends, whatever element the skipping stopped at.
   assign chunk_pop_o = head_stale || fill || load_next;
   assign valid_o = ready;
-  assign pos_o = (elem_q << fbits) | VL_W'(field_q);
-  assign vaddr_o = seg_base_q + (XLEN'(field_q) << eew_i);
+  assign pos_o = active ? (elem_q << fbits) | VL_W'(field_q) : (vl_i - 1'b1) << fbits;
+  assign vaddr_o = elem_base + (XLEN'(field_q) << eew_i);
   assign active_o = active;
   assign last_o = elem_last;
 
   `MVU_ASSERT(FillOnlyWhenMissing, fill |-> !ready, clk_i, rst_ni)
   `MVU_ASSERT(FieldInsideSegment, ready |-> field_q <= nf_i, clk_i, rst_ni)
   `MVU_ASSERT(ElemInsideVl, ready |-> elem_q < vl_i, clk_i, rst_ni)
+  `MVU_ASSERT(SkipInsideVl, skip |-> next_elem < vl_i, clk_i, rst_ni)
+  `MVU_ASSERT(SkipToActive, skip && found |=> !at_elem || active, clk_i, rst_ni)
 
 endmodule

@@ -2029,6 +2029,10 @@ module tb_lsu
         run_segment_first_burst();
         return;
       end
+      "masked_skip": begin
+        run_masked_skip();
+        return;
+      end
       default: fail({"unknown test ", test_name});
     endcase
     if ($test$plusargs("show_prog")) begin
@@ -2536,6 +2540,176 @@ module tb_lsu
     end
     $display("segment first burst: %0d of %0d cases over their bound", missed, cases);
     if (missed != 0) fail("first bus request of a unit-stride segment access waits past its first page");
+  endtask
+
+  // Masked strided, indexed and segment accesses whose first k elements are
+  // inactive. Element k is active and the later ones are random. The bounds
+  // count from acceptance and do not grow with k. Mask words reach the walker
+  // one per cycle, so 511 inactive elements may add 16 word cycles and a
+  // 10-step stride multiply to the 20 or so cycles of a plain access, and a
+  // masked segment access may also gather the 32 field elements of its first
+  // line. An access with no active element completes in about the time of a
+  // masked unit-stride one.
+  localparam int unsigned SkipRequestBound = 48;
+  localparam int unsigned SkipSegmentRequestBound = 80;
+  localparam int unsigned SkipEmptyBound = 48;
+
+  typedef struct {
+    insn_t insn;
+    int    index_fill;
+    string name;
+  } skip_kind_t;
+
+  function automatic skip_kind_t skip_kind(int kind);
+    skip_kind_t result;
+    result.index_fill = -1;
+    case (kind)
+      0: begin
+        result.insn = mode_insn(MOP_STRIDED, 0, 0, 0, 64, 1, 512, 0, 0, 8, Va4k + 64'h1000, 1, 0);
+        result.name = "vlse8 stride 1";
+      end
+      1: begin
+        result.insn = mode_insn(MOP_STRIDED, 1, 0, 0, 64, 1, 512, 0, 0, 8, Va4k + 64'h4000, 3, 0);
+        result.name = "vsse8 stride 3";
+      end
+      2: begin
+        result.insn = mode_insn(MOP_STRIDED, 0, 3, 3, 64, 1, 64, 0, 0, 8, Va4k + 64'h9000, -72, 0);
+        result.name = "vlse64 stride -72";
+      end
+      3: begin
+        result.insn = mode_insn(MOP_STRIDED, 1, 0, 0, 16, 3, 128, 0, 0, 8, Va4k + 64'h2000, 7, 0);
+        result.name = "vssseg3e8 stride 7";
+      end
+      4: begin
+        result.insn = mode_insn(MOP_INDEX_U, 0, 0, 0, 64, 1, 512, 0, 0, 8, Va4k + 64'h2000, 0, 0);
+        result.index_fill = 0;
+        result.name = "vluxei8";
+      end
+      5: begin
+        result.insn = mode_insn(MOP_INDEX_U, 1, 1, 0, 32, 1, 256, 0, 0, 8, Va4k + 64'h8000, 0, 0);
+        result.index_fill = 1;
+        result.name = "vsuxei16";
+      end
+      6: begin
+        result.insn = mode_insn(MOP_INDEX_O, 0, 3, 0, 8, 2, 64, 0, 0, 8, Va4k, 0, 0);
+        result.index_fill = 3;
+        result.name = "vloxseg2ei64";
+      end
+      7: begin
+        result.insn = mode_insn(MOP_UNIT, 0, 0, 0, 32, 2, 256, 0, 0, 8, Va4k + 64'h3000, 0, 0);
+        result.name = "vlseg2e8";
+      end
+      8: begin
+        result.insn = mode_insn(MOP_UNIT, 1, 0, 0, 32, 2, 256, 0, 0, 8, Va4k + 64'h5000, 0, 0);
+        result.name = "vsseg2e8";
+      end
+      9: begin
+        result.insn = mode_insn(MOP_UNIT, 0, 2, 2, 16, 4, 32, 0, 0, 8, Va4k + 64'h6000, 0, 0);
+        result.name = "vlseg4e32";
+      end
+      default: begin
+        result.insn = mode_insn(MOP_UNIT, 0, 0, 0, 32, 2, 256, 0, 0, 8, Va4k + 64'h7000, 0, 1);
+        result.name = "vlseg2e8ff";
+      end
+    endcase
+    return result;
+  endfunction
+
+  task automatic skip_case(skip_kind_t kind, int leading, int vstart, inout int unsigned missed,
+                           inout int unsigned cases);
+    int unsigned start, accept_at, req_at, done_at, bound;
+    bit accepted, req_seen, done_seen, none, segment, over;
+    int first;
+    insn_t insn;
+    insn = kind.insn;
+    insn.vstart = vstart;
+    none = leading >= insn.evl;
+    segment = insn.mop == MOP_UNIT;
+    index_fill = kind.index_fill;
+    first = next_insn;
+    prog.push_back(insn);
+    init_state();
+    for (int elem = 0; elem < 512; elem++) begin
+      vrf[elem/8][elem%8] = elem == leading || (elem > leading && chance(50));
+    end
+    ref_vrf = vrf;
+
+    start = cycle;
+    accepted = 0;
+    req_seen = 0;
+    done_seen = 0;
+    accept_at = 0;
+    req_at = 0;
+    done_at = 0;
+    while (!(req_seen && done_seen) && cycle - start < 20000) begin
+      @(posedge clk);
+      if (!accepted && disp_valid && disp_ready) begin
+        accepted  = 1;
+        accept_at = cycle;
+      end
+      if (accepted && !req_seen && (ar_valid || aw_valid)) begin
+        req_seen = 1;
+        req_at = cycle;
+      end
+      if (accepted && !done_seen && cpl_valid) begin
+        done_seen = 1;
+        done_at = cycle;
+        if (none) req_seen = 1;
+      end
+    end
+    wait_done(20000);
+    check_results(first);
+
+    cases++;
+    if (none) begin
+      bound = SkipEmptyBound;
+      over = !done_seen || done_at - accept_at > bound;
+      $display("skip %s vl %0d vstart %0d, no active element: done %0d cycles after acceptance, bound %0d",
+               kind.name, insn.evl, vstart, done_at - accept_at, bound);
+    end else begin
+      bound = segment ? SkipSegmentRequestBound : SkipRequestBound;
+      over = !req_seen || req_at - accept_at > bound;
+      $display("skip %s vl %0d vstart %0d, %0d leading inactive: %s %0d cycles after acceptance, bound %0d",
+               kind.name, insn.evl, vstart, leading, insn.store ? "AW" : "AR", req_at - accept_at,
+               bound);
+    end
+    if (over) missed++;
+  endtask
+
+  task automatic run_masked_skip();
+    int unsigned missed, cases;
+    int leads[$];
+    missed = 0;
+    cases = 0;
+    fixed_memory = 1;
+    fixed_latency = 20;
+    ready_percent = 100;
+    rq_ready_percent = 100;
+    dispatch_percent = 100;
+    vrf_lat_max = 0;
+    tlb_lat_max = 0;
+    for (int kind = 0; kind < 11; kind++) begin
+      skip_kind_t current;
+      current = skip_kind(kind);
+      leads = '{0, 1, 31, 32, 64, 255, current.insn.evl - 1, current.insn.evl};
+      leads.sort();
+      foreach (leads[index]) begin
+        bit seen;
+        seen = 0;
+        for (int earlier = 0; earlier < index; earlier++) seen |= leads[earlier] == leads[index];
+        if (leads[index] > current.insn.evl || seen) continue;
+        skip_case(current, leads[index], 0, missed, cases);
+      end
+    end
+
+    // Resumed accesses
+    skip_case(skip_kind(0), 300, 37, missed, cases);
+    skip_case(skip_kind(0), 512, 37, missed, cases);
+    skip_case(skip_kind(4), 400, 100, missed, cases);
+    skip_case(skip_kind(7), 200, 3, missed, cases);
+    skip_case(skip_kind(8), 256, 3, missed, cases);
+    $display("masked skip: %0d of %0d cases over their bound", missed, cases);
+    if (missed != 0) fail("leading inactive elements delay the first bus request or the response");
   endtask
 
   initial begin
