@@ -330,6 +330,98 @@
   endtask
 
   // ------------------------------------------------------------------
+  // Masks with late or no active elements
+
+  // Every attempt gets at least KILL_GAP kill-free cycles, far more than
+  // the translation of one page with the TLB answering at once, so the
+  // access must commit in its first attempt. We still let the first kill
+  // land and fail on the second flush, because only the window between two
+  // kills is bounded by the rule on forward progress.
+  localparam int LATE_FLUSH_LIMIT = 2;
+
+  // Mask bytes for count elements on the index pages, read back into v0 by
+  // a vlm.v. Only element active is set, none when it is negative.
+  function automatic prog_item_t mask_load(int active, int count);
+    /*verilator no_inline_task*/
+    bit [63:0] table_va;
+    if (index_used + VLENB > INDEX_PAGES * 4096) index_used = 0;
+    table_va = VA_INDEX + 64'(index_used);
+    for (int k = 0; k < (count + 7) / 8; k++)
+      env.poke(PA_INDEX + 48'(index_used + k),
+               active >= 0 && k == active / 8 ? 8'(1 << (active % 8)) : 8'd0);
+    index_used += VLENB;
+    return vlm(0, table_va);
+  endfunction
+
+  // The access alone and then under the rhythm. It may respond before the
+  // first kill, since no kill has to meet it here.
+  task automatic late_case(string label, prog_item_t setup[$], prog_item_t item, bit active);
+    /*verilator no_inline_task*/
+    attempt_log_t quiet;
+    string        text = $sformatf("%s (%s)", item.text, label);
+    progress_cases++;
+
+    run_watched(setup, item, 1'b0);
+    quiet = watched;
+    run_watched(setup, item, 1'b1);
+
+    env.note($sformatf("%s: alone, first bus request %0d, response %0d cycles after the issue; under kills %0d apart, %0d attempts, %0d kills met, %0d flushes, response %0d cycles after the first issue",
+                       text, quiet.request_first, quiet.resp_at, KILL_GAP, watched.attempts,
+                       watched.kills, watched.flushes, watched.resp_at));
+
+    if (quiet.resp_at < 0)
+      progress_failures.push_back($sformatf("%s: no response without kills", text));
+    if (active && quiet.request_first < 0)
+      progress_failures.push_back($sformatf("%s: no bus request without kills", text));
+    if (!active && (quiet.request_worst >= 0 || watched.request_worst >= 0))
+      progress_failures.push_back($sformatf("%s: bus request with no active element", text));
+
+    if (watched.flushes >= LATE_FLUSH_LIMIT)
+      progress_failures.push_back($sformatf("%s: flushed by %0d kills %0d cycles apart, %0d kills met in all, response %0d cycles after the issue without kills",
+                                            text, watched.flushes, KILL_GAP, watched.kills,
+                                            quiet.resp_at));
+    else if (!watched.answered)
+      progress_failures.push_back($sformatf("%s: no response under kills", text));
+    if (watched.flushed_requested > 0)
+      progress_failures.push_back($sformatf("%s: flushed %0d times after its first bus request",
+                                            text, watched.flushed_requested));
+  endtask
+
+  // The six element-wise masked forms on one page, vl 512 at e8 m8 and
+  // vl 256 for the two-field segments at e8 m4. Only the last element is
+  // active, or none. Indexed forms take all-zero indices from v24.
+  task automatic late_forms(bit active);
+    /*verilator no_inline_task*/
+    prog_item_t setup[$];
+    bit [63:0]  base = VA_DATA + 64'h4000;
+    bit [63:0]  zeros[$];
+    string      label = active ? "only the last element active" : "no element active";
+    for (int k = 0; k < 512; k++) zeros.push_back('0);
+
+    for (int store = 0; store < 2; store++) begin
+      setup = '{vset(512, 8, lmul_code(64)), mask_load(active ? 511 : -1, 512)};
+      late_case(label, setup, strided(1'(store), 8, 1, 8, base, 64'd1, 1'b0), active);
+
+      setup.push_back(index_load(24, 8, zeros));
+      late_case(label, setup, indexed(1'(store), 1'b0, 8, 1, 8, base, 24, 1'b0), active);
+
+      setup = '{vset(256, 8, lmul_code(32)), mask_load(active ? 255 : -1, 256)};
+      late_case(label, setup, segment(1'(store), 8, 2, 8, base, 1'b0), active);
+    end
+  endtask
+
+  task automatic test_mem_kill_masked(string name);
+    /*verilator no_inline_task*/
+    progress_world();
+    prologue();
+    map_index_pages();
+    run_program();
+    late_forms(name == "mem_kill_masked_late");
+    finish();
+    progress_verdict(name);
+  endtask
+
+  // ------------------------------------------------------------------
   // Tests
 
   function automatic void progress_world();
@@ -489,6 +581,7 @@
       "mem_seg_kill": test_mem_seg_kill();
       "mem_kill_kinds_single", "mem_kill_kinds_seg_unit", "mem_kill_kinds_seg_strided",
       "mem_kill_kinds_seg_indexed": test_mem_kill_kinds(name);
+      "mem_kill_masked_late", "mem_kill_masked_none": test_mem_kill_masked(name);
       default: found = 1'b0;
     endcase
   endtask
