@@ -43,7 +43,7 @@
   endfunction
 
   // Mask table on the index pages, read back by a vlm.v into v0
-  function automatic prog_item_t mask_load(bit [VLEN-1:0] bits);
+  function automatic prog_item_t mask_bits_load(bit [VLEN-1:0] bits);
     /*verilator no_inline_task*/
     bit [63:0] table_va;
     if (index_used + VLENB > INDEX_PAGES * 4096) index_used = 0;
@@ -76,7 +76,7 @@
     /*verilator no_inline_task*/
     setup.delete();
     setup.push_back(vset(vl, 8, vl > 256 ? 3 : 2));
-    if (masked) setup.push_back(mask_load(mask));
+    if (masked) setup.push_back(mask_bits_load(mask));
 
     if (form == LF_INDEX_ZERO || form == LF_INDEX_SPREAD) begin
       bit [63:0]    offsets[$];
