@@ -152,9 +152,10 @@ burst, which only keeps it from being flushed.
 
 A read changes no memory, so a load could wait longer before it counts as
 moved, but counting it at its first read is what gives forward progress.
-The pointer's first bus request needs only the translation of its first page
-and, for an indexed access, its first index group, so when two kills are
-further apart than that the pointer commits between them and then completes
+The pointer's first bus request needs only the translation of the page of
+its first active element and, for an indexed access, that element's index
+group, however many inactive elements come before it. So when two kills are
+further apart than that, the pointer commits between them and then completes
 whatever kills follow. Counting a load from its first register write would
 not be enough. An ordered indexed load (``vloxei8.v``) fills its first group
 one element per memory round trip, 32 elements at e8 or up to several
@@ -1060,6 +1061,23 @@ and "elements below i written" still holds because those elements are
 committed. The pre-pass reads index and mask operands through ``RQ_LPX`` and
 does not release them for WAR.
 
+The walker (``mvu_lsu_addr_walk``) cuts each instruction into steps. A
+unit-stride access steps a 4 KiB page or a mask word at a time. Strided,
+indexed and segment accesses step one active field element at a time, with
+addresses from the element stepper (``mvu_lsu_addr_elem``), which holds the
+address of the current segment. The stepper passes a run of inactive elements
+inside a mask word or index group in one step, and a mask word or index group
+with no active element in one cycle. A masked access therefore asks for the
+page of its first active element after about one cycle per mask word or
+index group of leading inactive elements, not one per element. A mask word
+holds 32 elements, and an index group 32, 16, 8 or 4 at index EEW 8, 16, 32
+or 64. For example, a ``vlse8.v`` at vl 512 whose only active element is 511
+passes mask words 0 to 14 in a cycle each and elements 480 to 510 in one
+step, so the walker asks for the page of element 511 about 16 cycles after
+it starts on the instruction. With no mask bit set, the same load passes its
+16 mask words in about 16 cycles, clears its pre-pass and responds about as
+soon as a masked ``vle8.v``.
+
 Translations gathered by the pre-pass are kept in a translation buffer, and
 the data phase uses only these, so it cannot fault. When an instruction
 touches more pages than the buffer holds (strided and indexed access), the
@@ -1241,9 +1259,9 @@ nor on the read side. The field buffers keep their state from one run of an
 instruction to the next.
 
 Spreading and gathering take one field element per cycle, the rate of the
-pre-pass, which also walks one field element per cycle. A segment access at
-EEW 8 thus moves about one byte per cycle, while the bus and the register
-file see only whole beats and whole groups. Strided and indexed segment
+pre-pass, which also walks one active field element per cycle. A segment
+access at EEW 8 thus moves about one byte per cycle, while the bus and the
+register file see only whole beats and whole groups. Strided and indexed segment
 accesses still go one run per field element. ``unit/lsu segment_beats`` and
 ``unit/lsu segment_layout`` count beats, bursts and register writes against
 the layout of the specification for every field count and EEW.

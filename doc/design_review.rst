@@ -9,10 +9,10 @@ the budgets, and reported each with a case that fails. Rows R1 to R14 are
 their findings, and every one was fixed in the plan before the RTL was
 written. A second review of the plan and the requirements found S1 to S6.
 Their fixes went into the specification and the RTL as the units were
-written, and the table gives the test that shows each one. Rows V1 to V7
+written, and the table gives the test that shows each one. Rows V1 to V8
 were added during verification. The fixes of V1 and V4 give the rules of
 the specification that answer them, and V2 and V3 were fixed in the RTL
-after seed sweeps of the random top-level tests found them. V5 to V7 were
+after seed sweeps of the random top-level tests found them. V5 to V8 were
 found at the block's ports with legal input, and their fixes changed the
 memory units.
 
@@ -334,3 +334,23 @@ named line is not in the list.
        taken. The design was right.
      - ``top/top seg_fault_kill 1``, ``top/top seg_fault_kill_sweep 1`` to
        ``3``
+   * - V8
+     - ``vlm.v v0`` that sets only mask bit 511, then
+       ``vlse8.v v8, (a0), a3, v0.t`` at e8 m8 (vl 512), the core killing
+       200 cycles after the load is accepted and 200 cycles after each
+       ``kill_done_o``. The pre-pass stepped through the inactive elements
+       one per cycle before it asked for the page of the first active one,
+       so the first ARVALID came 18 + k cycles after acceptance for k
+       leading inactive elements and every kill flushed the load first.
+       ``vluxei8.v``, ``vlseg2e8.v`` at e8 m4 and the stores ``vsse8.v``,
+       ``vsuxei8.v`` and ``vsseg2e8.v`` hung the same way, also with no mask
+       bit set.
+     - high
+     - The element stepper passes a run of inactive elements inside a mask
+       word or index group in one step, and a mask word or index group with
+       no active element in one cycle (architecture document, section
+       "Pre-pass").
+     - {{TEST: forward progress of the six masked forms, last or no element active, line}},
+       {{TEST: first-request latency over k leading inactive elements, line}},
+       {{TEST: random sparse-mask accesses, lines}},
+       {{TEST: unit test of the address unit over leading inactive elements, line}}

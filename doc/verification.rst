@@ -325,6 +325,12 @@ with the load rings cut to 4 runs and 2 permission ranges.
        EEW raise their first AR or AW within 24 cycles of their first
        translation (64 when masked), also resumed and from just before a page
        end
+   * - {{TEST: unit test of the address unit over leading inactive elements}}
+     - masked strided, indexed and segment accesses whose first k elements
+       are inactive, and ones with no active element. The first TLB request,
+       or the pre-pass result when no element is active, must come within
+       {{FIGURE: bound in cycles from dispatch, as a function of k}} cycles
+       of dispatch.
    * - ``unit/lsu/ring4 random``, ``unit/lsu/ring4 ff``,
        ``unit/lsu/ring4 flush``, ``unit/lsu/ring4 flush_busy``,
        ``unit/lsu/ring4 drain``, ``unit/lsu/ring4 order``,
@@ -570,9 +576,18 @@ points.
    * - ``top/top mem_seg_kill``, ``top/top mem_kill_kinds_single``,
        ``top/top mem_kill_kinds_seg_unit``,
        ``top/top mem_kill_kinds_seg_strided``,
-       ``top/top mem_kill_kinds_seg_indexed``
+       ``top/top mem_kill_kinds_seg_indexed``,
+       {{TEST: forward progress of the six masked forms, last or no element active}}
      - forward progress of every memory access kind under interrupt kills
-       200 cycles apart
+       200 cycles apart, also of masked strided, indexed and segment
+       accesses whose only active element is the last or that have none
+   * - {{TEST: first-request latency over k leading inactive elements}}
+     - the time from acceptance to the first ARVALID or AWVALID of masked
+       strided, indexed and segment accesses over k leading inactive
+       elements, below
+   * - {{TEST: random sparse-mask accesses}}
+     - random strided, indexed and segment loads and stores under sparse
+       masks, with mask words and index groups that hold no active element
    * - ``top/top mem_reset``, ``top/top mem_segment_beats``
      - resets in the middle of long accesses, and the beats of unit-stride
        segment accesses
@@ -679,8 +694,11 @@ the window belongs to the access under test.
        page is slow or faulting
    * - ``top/mem_seg_kill``, ``top/mem_kill_kinds_single``,
        ``top/mem_kill_kinds_seg_unit``, ``top/mem_kill_kinds_seg_strided``,
-       ``top/mem_kill_kinds_seg_indexed``
+       ``top/mem_kill_kinds_seg_indexed``,
+       {{TEST: forward progress of the six masked forms, last or no element active}}
      - every access kind commits under interrupt kills, below
+   * - {{TEST: first-request latency over k leading inactive elements}}
+     - leading inactive elements do not delay the first bus request, below
    * - ``top/mem_segment_beats``
      - the beats of unit-stride segment accesses, below
    * - ``top/reset_response``
@@ -756,6 +774,22 @@ cycles late, so its pre-pass outlasts the kill gap, and a case fails unless
 the last translation of the access run alone comes after 200 cycles. Indexed
 accesses use distinct offsets in shuffled order with the first active element
 on the fast page, and at most 64 elements and 128 field elements.
+
+{{TEST: forward progress of the six masked forms, last or no element active}}
+runs the masked ``vlse8.v`` (stride 1), ``vluxei8.v`` (indices 0) and
+``vlseg2e8.v`` and the stores ``vsse8.v``, ``vsuxei8.v`` and ``vsseg2e8.v``,
+at e8 m8 (vl 512) and the segment forms at e8 m4 (vl 256). Every page is
+mapped and the TLB answers in the next cycle. Each access runs once with only
+its last mask bit set and once with none, under the kills above. These
+accesses may respond before the first kill, so the rule that an access run
+alone must outlast the kill gap does not apply to them.
+
+{{TEST: first-request latency over k leading inactive elements}} runs the
+same six forms alone, without kills, with the first k elements inactive and
+the rest active, for k = {{FIGURE: values of k}}. The first ARVALID or AWVALID
+must rise within {{FIGURE: bound in cycles from acceptance}} cycles of
+acceptance for every k, and an access with no active element must respond
+within {{FIGURE: bound in cycles from acceptance, no active element}} cycles.
 
 A unit-stride segment access of vl segments of nf fields of EEW bits from
 base b covers the bytes b to b + vl x nf x EEW / 8 - 1 and must move one
@@ -2517,10 +2551,8 @@ A masked unit-stride segment access joins its field elements into runs as
 they resolve, so its first burst waits for the field elements of its first
 32-byte line, up to 32 cycles at EEW 8 (``unit/lsu segment_first_burst 1``
 allows 64 cycles from the first translation for these cases, against 24 for
-unmasked ones). Before the first translation the pre-pass also steps through
-leading inactive segments one per cycle, as it does for strided accesses. The
-specification bounds neither delay, and both are far inside the 200-cycle
-kill gap of the forward-progress tests.
+unmasked ones). The specification gives no bound for this wait, and it is far
+inside the 200-cycle kill gap of the forward-progress tests.
 
 The run plan of unmasked unit-stride segment accesses takes about 2,400
 cells of ``mvu_lsu_addr``, mostly its per-slot plan registers and the

@@ -108,6 +108,7 @@ are scheduled (section "Results in detail") and how CI samples the FP vectors
 | FMA rate on every vs2/accumulator pairing at LMUL 4, FP64 and FP32 | 90% of peak | 94.1% on the 8 pairings that share a bank, 100% on the other 48 | `make test` (`top/top fp_pairs64_m4 1`, `fp_pairs32_m4 1`) |
 | FMA rate on every vs2/accumulator pairing at LMUL 2, FP64 and FP32 | 90% of peak | 100% on all 240 | `make test` (`top/top fp_pairs64_m2 1`, `fp_pairs32_m2 1`) |
 | strided and indexed element requests per cycle, fixed 20-cycle memory, counting from the first to the last request only the cycles in which the address channel is ready and fewer than 32 reads or 16 writes are outstanding | 1 per cycle | 1.00 (vlse64, vluxei64, vsse64, vsuxei64, vlse16) | `make test` (`top/top mem_rate 1`) |
+| first ARVALID or AWVALID of masked strided, indexed and segment accesses after acceptance, over k leading inactive elements, and the response with no active element | none | {{FIGURE: first request in cycles over k, and response with no active element}} | `make test` ({{TEST: first-request latency over k leading inactive elements, line}}) |
 | FMA results and flags per element against softfloat (CI sample) | no mismatch | 0 mismatches in 540,000 sets, 69% special | `make test` (`unit/fma vectors 1` to `4`) |
 | FP divide unit results and flags per element against softfloat (CI sample) | no mismatch | 0 mismatches in 25,800 sets, 38% special | `make test` (`unit/fdiv vectors 1`) |
 | reference-model FP arithmetic against softfloat (CI sample) | no mismatch | 0 mismatches in 906,000 sets | `make test` (`unit/ref/ref_fp sample 1`) |
@@ -275,9 +276,12 @@ the longer story where there is one.
   takes about 65 s of CPU, so on a loaded machine it has run past the 150 s
   a line may take (161 s and 175 s in two eight-core runs beside other
   work). Its program is not shortened yet.
-- The specification gives no number for the time from an access's first
-  translation to its first bus request, so the forward-progress tests bound
-  it only by their 200-cycle kill gap and the unit test by 24 cycles (64
-  when masked).
+- The specification gives no number for the time to an access's first bus
+  request, so the tests bound it with margins of their own: the 200-cycle
+  kill gap of the forward-progress tests, 24 cycles from the first
+  translation in `unit/lsu segment_first_burst 1` (64 when masked), and a
+  bound from acceptance that does not grow with the number of leading
+  inactive elements in the first-request latency test (verification plan,
+  section "Memory, kill and reset tests").
 - Mutant M36 left the table, because the multiplier line it changed is gone
   (its writes now leave from a register). No row was drawn in its place.
