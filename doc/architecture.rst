@@ -1071,10 +1071,13 @@ with no active element in one cycle. A masked access therefore asks for the
 page of its first active element after about one cycle per mask word or
 index group of leading inactive elements, not one per element. A mask word
 holds 32 elements, and an index group 32, 16, 8 or 4 at index EEW 8, 16, 32
-or 64. For example, a ``vlse8.v`` at vl 512 whose only active element is 511
-passes mask words 0 to 14 in a cycle each and elements 480 to 510 in one
-step, so the walker asks for the page of element 511 about 16 cycles after
-it starts on the instruction. With no mask bit set, the same load passes its
+or 64. A strided stepper adds the distance passed times the stride to its
+address with a serial shift-add multiply, one bit of the distance per cycle,
+after the skipping stops. For example, a ``vlse8.v`` at vl 512 whose only
+active element is 511 passes mask words 0 to 14 in a cycle each and elements
+480 to 510 in one step, multiplies the 511 elements passed by the stride in
+9 cycles, and asks for the page of element 511 about 25 cycles later than it
+would for element 0. With no mask bit set, the same load passes its
 16 mask words in about 16 cycles, clears its pre-pass and responds about as
 soon as a masked ``vle8.v``.
 

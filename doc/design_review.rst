@@ -350,7 +350,8 @@ named line is not in the list.
        word or index group in one step, and a mask word or index group with
        no active element in one cycle (architecture document, section
        "Pre-pass").
-     - {{TEST: forward progress of the six masked forms, last or no element active, line}},
-       {{TEST: first-request latency over k leading inactive elements, line}},
+     - ``top/top mem_kill_masked_late 1``, ``top/top mem_kill_masked_none 1``,
+       ``top/top mem_first_request_load 1``,
+       ``top/top mem_first_request_store 1``,
        {{TEST: random sparse-mask accesses, lines}},
-       {{TEST: unit test of the address unit over leading inactive elements, line}}
+       ``unit/lsu masked_skip 1``

@@ -325,12 +325,13 @@ with the load rings cut to 4 runs and 2 permission ranges.
        EEW raise their first AR or AW within 24 cycles of their first
        translation (64 when masked), also resumed and from just before a page
        end
-   * - {{TEST: unit test of the address unit over leading inactive elements}}
-     - masked strided, indexed and segment accesses whose first k elements
-       are inactive, and ones with no active element. The first TLB request,
-       or the pre-pass result when no element is active, must come within
-       {{FIGURE: bound in cycles from dispatch, as a function of k}} cycles
-       of dispatch.
+   * - ``unit/lsu masked_skip``
+     - masked strided, indexed and segment loads and stores whose first k
+       elements are inactive (k = 0, 1, 31, 32, 64, 255 and vl - 1), also
+       resumed, and ones with no active element. The first AR or AW must
+       come within 48 cycles of acceptance (80 for unit-stride segment
+       forms, which gather their first line), and an access with no active
+       element must complete within 48 cycles.
    * - ``unit/lsu/ring4 random``, ``unit/lsu/ring4 ff``,
        ``unit/lsu/ring4 flush``, ``unit/lsu/ring4 flush_busy``,
        ``unit/lsu/ring4 drain``, ``unit/lsu/ring4 order``,
@@ -577,11 +578,12 @@ points.
        ``top/top mem_kill_kinds_seg_unit``,
        ``top/top mem_kill_kinds_seg_strided``,
        ``top/top mem_kill_kinds_seg_indexed``,
-       {{TEST: forward progress of the six masked forms, last or no element active}}
+       ``top/top mem_kill_masked_late``, ``top/top mem_kill_masked_none``
      - forward progress of every memory access kind under interrupt kills
        200 cycles apart, also of masked strided, indexed and segment
        accesses whose only active element is the last or that have none
-   * - {{TEST: first-request latency over k leading inactive elements}}
+   * - ``top/top mem_first_request_load``,
+       ``top/top mem_first_request_store``
      - the time from acceptance to the first ARVALID or AWVALID of masked
        strided, indexed and segment accesses over k leading inactive
        elements, below
@@ -694,10 +696,10 @@ the window belongs to the access under test.
        page is slow or faulting
    * - ``top/mem_seg_kill``, ``top/mem_kill_kinds_single``,
        ``top/mem_kill_kinds_seg_unit``, ``top/mem_kill_kinds_seg_strided``,
-       ``top/mem_kill_kinds_seg_indexed``,
-       {{TEST: forward progress of the six masked forms, last or no element active}}
+       ``top/mem_kill_kinds_seg_indexed``, ``top/mem_kill_masked_late``,
+       ``top/mem_kill_masked_none``
      - every access kind commits under interrupt kills, below
-   * - {{TEST: first-request latency over k leading inactive elements}}
+   * - ``top/mem_first_request_load``, ``top/mem_first_request_store``
      - leading inactive elements do not delay the first bus request, below
    * - ``top/mem_segment_beats``
      - the beats of unit-stride segment accesses, below
@@ -775,21 +777,25 @@ the last translation of the access run alone comes after 200 cycles. Indexed
 accesses use distinct offsets in shuffled order with the first active element
 on the fast page, and at most 64 elements and 128 field elements.
 
-{{TEST: forward progress of the six masked forms, last or no element active}}
-runs the masked ``vlse8.v`` (stride 1), ``vluxei8.v`` (indices 0) and
+``top/mem_kill_masked_late`` (only the last mask bit set) and
+``top/mem_kill_masked_none`` (no mask bit set) run the masked ``vlse8.v`` (stride 1), ``vluxei8.v`` (indices 0) and
 ``vlseg2e8.v`` and the stores ``vsse8.v``, ``vsuxei8.v`` and ``vsseg2e8.v``,
 at e8 m8 (vl 512) and the segment forms at e8 m4 (vl 256). Every page is
-mapped and the TLB answers in the next cycle. Each access runs once with only
-its last mask bit set and once with none, under the kills above. These
+mapped and the TLB answers in the next cycle. Each access runs alone and then under the kills above, and a case fails
+when the access is flushed a second time, because its first bus request
+needs only the translation of its first active element's page. These
 accesses may respond before the first kill, so the rule that an access run
 alone must outlast the kill gap does not apply to them.
 
-{{TEST: first-request latency over k leading inactive elements}} runs the
-same six forms alone, without kills, with the first k elements inactive and
-the rest active, for k = {{FIGURE: values of k}}. The first ARVALID or AWVALID
-must rise within {{FIGURE: bound in cycles from acceptance}} cycles of
-acceptance for every k, and an access with no active element must respond
-within {{FIGURE: bound in cycles from acceptance, no active element}} cycles.
+``top/mem_first_request_load`` and ``top/mem_first_request_store`` run the
+same six forms alone, without kills (the indexed ones with indices 0 and
+with spread indices), for k = 0, 1, 31, 32, 64, 255 and vl - 1, once with
+elements k on active and once with only element k active, and with no
+element active. A first ARVALID or AWVALID may come at most vl / 32 + 16
+cycles later than that of the same form with every element active, which
+allows one cycle for each mask word the pre-pass reads. An access with no
+active element may respond at most as much later than the masked
+``vle8.v`` or ``vse8.v`` of the same vl.
 
 A unit-stride segment access of vl segments of nf fields of EEW bits from
 base b covers the bytes b to b + vl x nf x EEW / 8 - 1 and must move one

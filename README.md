@@ -108,7 +108,7 @@ are scheduled (section "Results in detail") and how CI samples the FP vectors
 | FMA rate on every vs2/accumulator pairing at LMUL 4, FP64 and FP32 | 90% of peak | 94.1% on the 8 pairings that share a bank, 100% on the other 48 | `make test` (`top/top fp_pairs64_m4 1`, `fp_pairs32_m4 1`) |
 | FMA rate on every vs2/accumulator pairing at LMUL 2, FP64 and FP32 | 90% of peak | 100% on all 240 | `make test` (`top/top fp_pairs64_m2 1`, `fp_pairs32_m2 1`) |
 | strided and indexed element requests per cycle, fixed 20-cycle memory, counting from the first to the last request only the cycles in which the address channel is ready and fewer than 32 reads or 16 writes are outstanding | 1 per cycle | 1.00 (vlse64, vluxei64, vsse64, vsuxei64, vlse16) | `make test` (`top/top mem_rate 1`) |
-| first ARVALID or AWVALID of masked strided, indexed and segment accesses after acceptance, over k leading inactive elements, and the response with no active element | none | {{FIGURE: first request in cycles over k, and response with no active element}} | `make test` ({{TEST: first-request latency over k leading inactive elements, line}}) |
+| first ARVALID or AWVALID of masked strided, indexed and segment accesses after acceptance, over k leading inactive elements, and the response with no active element | none | first request 17 to 42 cycles (strided), 17 to 33 (indexed), 24 to 61 (segment, vl 256) for k = 0 to vl - 1; no active element 29 cycles (vl 512) and 21 (vl 256), against 28 and 20 for masked `vle8.v` | `make test` (`top/top mem_first_request_load 1`, `mem_first_request_store 1`) |
 | FMA results and flags per element against softfloat (CI sample) | no mismatch | 0 mismatches in 540,000 sets, 69% special | `make test` (`unit/fma vectors 1` to `4`) |
 | FP divide unit results and flags per element against softfloat (CI sample) | no mismatch | 0 mismatches in 25,800 sets, 38% special | `make test` (`unit/fdiv vectors 1`) |
 | reference-model FP arithmetic against softfloat (CI sample) | no mismatch | 0 mismatches in 906,000 sets | `make test` (`unit/ref/ref_fp sample 1`) |
