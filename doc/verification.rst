@@ -1060,9 +1060,9 @@ A row leaves it only when it does not build or its line is gone, and later
 draws only add rows. A unit joins ``ci_units`` in the landing where its own
 tests first pass.
 
-The table holds 58 mutants, each run against one line of the test list.
+The table holds 56 mutants, each run against one line of the test list.
 Its numbers run to M68 with gaps, because M12, M17, M21, M23, M24, M26 to
-M29, M36 and M41 left it when their lines were gone. M42 survives its test
+M29, M36, M41 and M56 left it when their lines were gone. M42 survives its test
 and is waived, and M02 and M09 are proved equivalent (below). M65 and M67
 are the only mutants that run against top-level tests.
 
@@ -1131,7 +1131,7 @@ are the only mutants that run against top-level tests.
      - M25
      - ``mvu_lsu_addr_walk.sv``
    * - ``unit/lsu modes_basic 1``
-     - M55, M56
+     - M55
      - ``mvu_lsu_addr_elem.sv``
    * - ``unit/lsu flush_busy 1``
      - M30, M57, M58, M59
