@@ -353,5 +353,5 @@ named line is not in the list.
      - ``top/top mem_kill_masked_late 1``, ``top/top mem_kill_masked_none 1``,
        ``top/top mem_first_request_load 1``,
        ``top/top mem_first_request_store 1``,
-       {{TEST: random sparse-mask accesses, lines}},
+       ``top/top mem_sparse 1`` to ``4``,
        ``unit/lsu masked_skip 1``

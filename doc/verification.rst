@@ -587,9 +587,12 @@ points.
      - the time from acceptance to the first ARVALID or AWVALID of masked
        strided, indexed and segment accesses over k leading inactive
        elements, below
-   * - {{TEST: random sparse-mask accesses}}
+   * - ``top/top mem_sparse``
      - random strided, indexed and segment loads and stores under sparse
-       masks, with mask words and index groups that hold no active element
+       masks, with mask words and index groups that hold no active element,
+       unmapped or faulting pages under inactive elements only (never
+       touched, never a trap) and faults at the first active element after a
+       gap
    * - ``top/top mem_reset``, ``top/top mem_segment_beats``
      - resets in the middle of long accesses, and the beats of unit-stride
        segment accesses
