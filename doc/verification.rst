@@ -2340,8 +2340,8 @@ Unit synthesis
 --------------
 
 Each row of the area table is one unit synthesized alone with
-``make synth-<unit>``. The two memory units were synthesized on this build's
-RTL. The RTL of the other eight has not changed since their rows were
+``make synth-<unit>``. ``mvu_lsu_addr`` was synthesized on this build's
+RTL. The RTL of the other nine has not changed since their rows were
 measured, apart from one assertion of ``mvu_imul``, which synthesis does not
 read.
 The cell counts leave out the register-file macros, and in ``mvu_lsu_data``
@@ -2360,7 +2360,7 @@ of it.
      - 7.7 %
      - It registers every port now and was 70,797 cells before.
    * - ``mvu_lsu_addr``
-     - 7.2 %
+     - 6.7 %
      - Most of the excess is the run plan of unmasked unit-stride segment
        accesses (see `Unit-stride segment accesses`_).
    * - ``mvu_vrf``

@@ -146,7 +146,7 @@ redesigned.
 | `mvu_fma` | 152,980 | 155,000 | +633 ps |
 | `mvu_fdiv` | 106,357 | 105,000 | +513 ps |
 | `mvu_perm` | 75,409 | 70,000 | +511 ps |
-| `mvu_lsu_addr` | 42,880 | 40,000 | +401 ps |
+| `mvu_lsu_addr` | 42,681 | 40,000 | +469 ps |
 | `mvu_lsu_data` | 65,573 | 65,000 | +445 ps |
 | `mvu_top`, whole, `make synth` | 823,416 | about 800,000 | +158 ps (no failing endpoint) |
 
