@@ -43,14 +43,20 @@
   endfunction
 
   // Mask table on the index pages, read back by a vlm.v into v0
-  function automatic prog_item_t mask_bits_load(bit [VLEN-1:0] bits);
+  // Mask table on the index pages, a whole register of bits
+  function automatic bit [63:0] mask_table(bit [VLEN-1:0] bits);
     /*verilator no_inline_task*/
     bit [63:0] table_va;
     if (index_used + VLENB > INDEX_PAGES * 4096) index_used = 0;
     for (int b = 0; b < VLENB; b++) env.poke(PA_INDEX + 48'(index_used + b), bits[8*b+:8]);
     table_va = VA_INDEX + 64'(index_used);
     index_used += VLENB;
-    return vlm(0, table_va);
+    return table_va;
+  endfunction
+
+  function automatic prog_item_t mask_bits_load(bit [VLEN-1:0] bits);
+    /*verilator no_inline_task*/
+    return vlm(0, mask_table(bits));
   endfunction
 
   function automatic prog_item_t latency_item(bit store, latency_form_e form, bit masked);

@@ -83,14 +83,10 @@
     endcase
   endfunction
 
-  function automatic prog_item_t mask_load(bit [VLEN-1:0] bits);
+  // Whole-register load, so the mask does not depend on vtype
+  function automatic prog_item_t mask_whole_load(bit [VLEN-1:0] bits);
     /*verilator no_inline_task*/
-    bit [63:0] table_va;
-    if (index_used + VLENB > INDEX_PAGES * 4096) index_used = 0;
-    for (int b = 0; b < VLENB; b++) env.poke(PA_INDEX + 48'(index_used + b), bits[8*b+:8]);
-    table_va = VA_INDEX + 64'(index_used);
-    index_used += VLENB;
-    return vl_whole(1, 8, 0, table_va);
+    return vl_whole(1, 8, 0, mask_table(bits));
   endfunction
 
   // ------------------------------------------------------------------
@@ -484,7 +480,7 @@
 
     set_config(a.vl, a.sew, a.code, env.rng.chance(50), env.rng.chance(50));
     if (a.kind == SPARSE_INDEXED) env.add(index_load(24, a.eew, offsets));
-    if (!a.vm) env.add(mask_load(a.mask));
+    if (!a.vm) env.add(mask_whole_load(a.mask));
     if (a.vstart != 0) env.add(csrw(CSR_VSTART, 64'(a.vstart)));
     case (a.kind)
       SPARSE_STRIDED: item = strided(a.store, a.eew, a.nf, a.vd, a.base, a.stride, a.vm);
