@@ -283,5 +283,9 @@ the longer story where there is one.
   bound from acceptance that does not grow with the number of leading
   inactive elements in the first-request latency test (verification plan,
   section "Memory, kill and reset tests").
+- No test bounds the pre-pass rate of indexed accesses across index groups
+  at index EEW 16 to 64, so a fault that costs a cycle per group there
+  passes every test (verification plan, section "Unit-stride segment
+  accesses").
 - Mutant M36 left the table, because the multiplier line it changed is gone
   (its writes now leave from a register). No row was drawn in its place.
