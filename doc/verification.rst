@@ -2563,6 +2563,13 @@ allows 64 cycles from the first translation for these cases, against 24 for
 unmasked ones). The specification gives no bound for this wait, and it is far
 inside the 200-cycle kill gap of the forward-progress tests.
 
+The run plan of unmasked unit-stride segment accesses takes about 2,400
+cells of ``mvu_lsu_addr``, mostly its per-slot plan registers and the
+multiply that finds the segment of the first run's last byte.
+
+Pre-pass rate of indexed accesses
+---------------------------------
+
 No test bounds the pre-pass rate of an indexed access across index-group
 boundaries at index EEW 16 to 64, where a group holds 16, 8 or 4 elements.
 A planted fault in the element stepper's test for a group's last element
@@ -2571,10 +2578,6 @@ each such boundary, because the next group is refilled from the queue a
 cycle late, and passes ``unit/lsu masked_skip``, ``strided``, ``indexed``,
 ``segment`` and ``modes_random`` and ``top/top mem_sparse 1`` and ``2``. The
 data stay right, so only the rate would go unnoticed.
-
-The run plan of unmasked unit-stride segment accesses takes about 2,400
-cells of ``mvu_lsu_addr``, mostly its per-slot plan registers and the
-multiply that finds the segment of the first run's last byte.
 
 Kill behind a committed load
 ----------------------------

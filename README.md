@@ -285,7 +285,7 @@ the longer story where there is one.
   section "Memory, kill and reset tests").
 - No test bounds the pre-pass rate of indexed accesses across index groups
   at index EEW 16 to 64, so a fault that costs a cycle per group there
-  passes every test (verification plan, section "Unit-stride segment
+  passes every test (verification plan, section "Pre-pass rate of indexed
   accesses").
 - Mutant M36 left the table, because the multiplier line it changed is gone
   (its writes now leave from a register). No row was drawn in its place.
