@@ -122,7 +122,7 @@ are scheduled (section "Results in detail") and how CI samples the FP vectors
 | protocol models on the registered kill, commit and pre-pass rules | no counterexample | none (message model 106,674 states, memory-path model 65,959 states); each of the six decision variants gives its expected counterexample | `make model` |
 | mutants M02 and M09, equivalence with the design | proved equivalent or killed | both proved equivalent (996 and 34 partitions) on the RTL of `mvu_issue` and `mvu_seq`, which this build does not change | `dv/mutants/proofs/prove.sh` |
 | top-level testbench speed | none | 20,744 cycles in about 4 s of CPU in the coverage build (about 5,000 cycles per CPU-second) | `make test` (`top/top random 1`) |
-| long random runs, 200,000 cycles each | no failure | `random`, `random_fault`, `random_units`, `random_units_fault`, `random_illegal` and `random_perm` passed, 201,585 to 222,216 cycles and 10,658 to 16,753 instructions each; `random_mem` passed at 205,502 cycles and 2,173 instructions | `make long` |
+| long random runs, 200,000 cycles each | no failure | `random`, `random_fault`, `random_units`, `random_units_fault`, `random_illegal` and `random_perm` passed, 201,585 to 222,216 cycles and 10,658 to 16,753 instructions each; `random_mem` passed at 206,166 cycles and 2,173 instructions | `make long` |
 | CI, `.ci/run` on a clean clone with an empty HOME | 30 minutes on 8 cores, 100 minutes on 2 | 8 cores with no other work: 862 s wall, 6,151 s CPU, passed (coverage 546 s, mutants 839 s, elab 241 s, formal 125 s, lint 62 s); pinned to cores 0 and 1: 2,867 s wall, 5,704 s CPU, passed (coverage 2,591 s, mutants 2,022 s) | `.ci/run` |
 
 Most figures of the table come from the logs of the eight-core `.ci/run` of
