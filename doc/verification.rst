@@ -2385,8 +2385,8 @@ Whole-design synthesis
 ----------------------
 
 ``make synth`` of the whole of ``mvu_top`` meets 400 MHz on this build's RTL.
-It gives 823,416 cells, and the worst setup slack at the slow corner is
-+158 ps, with no failing endpoint of 75,406. The least slack is inside
+It gives 823,627 cells, and the worst setup slack at the slow corner is
++158 ps, with no failing endpoint of 75,415. The least slack is inside
 ``mvu_ialu``, on the fanout of a step register into its write register.
 Paths between units meet the clock by +382 ps or more (a register-file macro
 of ``mvu_fma`` into the gather engine of ``mvu_perm``), and the ports by
@@ -2400,8 +2400,8 @@ of ``mvu_fma`` into the gather engine of ``mvu_perm``), and the ports by
      - Cells
      - Worst setup slack
    * - ``mvu_fma``
-     - 154,330
-     - +633 ps
+     - 154,677
+     - +626 ps
    * - ``mvu_imul``
      - 134,182
      - +721 ps
@@ -2409,10 +2409,10 @@ of ``mvu_fma`` into the gather engine of ``mvu_perm``), and the ports by
      - 106,801
      - +466 ps
    * - ``mvu_vrf``
-     - 106,746
+     - 106,650
      - +508 ps
    * - ``mvu_perm``
-     - 74,955
+     - 74,957
      - +303 ps
    * - ``mvu_lsu_data``
      - 65,779
@@ -2424,8 +2424,8 @@ of ``mvu_fma`` into the gather engine of ``mvu_perm``), and the ports by
      - 50,048
      - +158 ps
    * - ``mvu_lsu_addr``
-     - 42,683
-     - +367 ps
+     - 42,641
+     - +551 ps
    * - ``mvu_issue``
      - 33,472
      - +643 ps
@@ -2442,13 +2442,13 @@ The largest parts in that run are these.
    * - Part
      - Cells
    * - lanes of ``mvu_fma``
-     - 144,123
+     - 144,470
    * - lanes of ``mvu_fdiv``
      - 93,313
    * - lanes of ``mvu_imul``, and its divider
      - 96,273 and 17,676
    * - operand collectors of ``mvu_vrf``
-     - 83,206
+     - 83,110
    * - scoreboard of ``mvu_seq``
      - 39,230
    * - lanes of ``mvu_ialu``
@@ -2456,11 +2456,11 @@ The largest parts in that run are these.
    * - load and store sides of ``mvu_lsu_data``
      - 34,597 and 29,174
    * - walker of ``mvu_lsu_addr``
-     - 18,897
+     - 18,855
    * - retire table of ``mvu_issue``
      - 15,519
    * - reduction, move and mask engines of ``mvu_perm``
-     - 24,873, 24,444 and 17,960
+     - 24,875, 24,444 and 17,960
 
 The netlist tests (see `Netlist tests`_) pass on this netlist.
 

@@ -148,7 +148,7 @@ redesigned.
 | `mvu_perm` | 75,409 | 70,000 | +511 ps |
 | `mvu_lsu_addr` | 42,681 | 40,000 | +469 ps |
 | `mvu_lsu_data` | 65,573 | 65,000 | +445 ps |
-| `mvu_top`, whole, `make synth` | 823,416 | about 800,000 | +158 ps (no failing endpoint) |
+| `mvu_top`, whole, `make synth` | 823,627 | about 800,000 | +158 ps (no failing endpoint) |
 
 In the whole-design run, paths between units meet the clock by +382 ps or
 more, and the ports by +1,166 ps (verification plan, section "Whole-design
