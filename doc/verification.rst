@@ -1833,12 +1833,12 @@ fair comparison.
      - 131 s
      - 1.3 GB
 
-Both targets pass on the netlist of this build's whole-design run (823,416
+Both targets pass on the netlist of this build's whole-design run (823,627
 cells with the register-file macros, see `Whole-design synthesis`_).
-``make netlist-test`` wrote the netlist with its cells in place in 22 s,
-built the testbench on it in Verilator in 726 s at a peak of 6.7 GB, and
-``top/top smoke 1`` passed on it in 4 s. ``make netlist-reset`` built it in
-Icarus in 81 s at a peak of 9.6 GB and ran in 48 s, and all 12 control
+``make netlist-test`` wrote the netlist with its cells in place in 18 s,
+built the testbench on it in Verilator in 841 s at a peak of 6.7 GB, and
+``top/top smoke 1`` passed on it in 5 s. ``make netlist-reset`` built it in
+Icarus in 67 s at a peak of 9.6 GB and ran in 66 s, and all 12 control
 outputs, ``resp_o`` included, were known after reset. Verilator reports
 ``UNOPTFLAT`` on the output vector of the decoder and a few nets that feed
 it, because it orders a vector as one signal. Elaboration finds no
