@@ -33,7 +33,10 @@
   int          sparse_window;
   int          sparse_frame;
   bit [VPN_W-1:0] sparse_mapped[$];
-  bit          sparse_allowed[bit [PPN_W-1:0]];
+  // Sets keep int values on purpose. A bit-valued map looked up here, in a
+  // file the runner compiles at -O0, gave the linker an unoptimized copy of
+  // the memory model's map lookup, which doubled every top-level run.
+  int          sparse_allowed[bit [PPN_W-1:0]];
   bit          sparse_watch;
 
   // Tally
@@ -287,7 +290,7 @@
     longint    span;
     bit        apart = env.rng.chance(40);
     bit        below = a.eew == 64 && env.rng.chance(20);
-    bit        taken[longint];
+    int        taken[longint];
     bit        active_parity = env.rng.chance(50);
     offsets.delete();
     case (a.eew)
@@ -332,7 +335,7 @@
         while (taken.exists(slot)) slot = (slot + 1) % slots;
         offset = 64'(slot * step);
         if (below) offset -= 64'(span / 2);
-        taken[slot] = 1'b1;
+        taken[slot] = 1;
       end
       offsets.push_back(offset);
     end
@@ -415,7 +418,7 @@
         // Only inactive elements are promised to stay untouched, so frames
         // under active elements below vstart are let pass
         env.map(va, frame);
-        if (role[vpn] >= 2) sparse_allowed[frame[47:12]] = 1'b1;
+        if (role[vpn] >= 2) sparse_allowed[frame[47:12]] = 1;
       end else if (env.rng.chance(75)) begin
         env.unmap(va);
         sparse_holes++;
