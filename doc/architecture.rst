@@ -172,7 +172,7 @@ buffer (8 elements), the run register of ``mvu_lsu_addr_send`` and the issue
 ring of the load side (8 runs), so it clears about 17 elements before the
 data phase ends. For an ordered indexed load that means (vl - 17) memory
 round trips. A ``vloxei8.v`` of 512 elements on a 200-cycle memory keeps
-``kill_done_o`` about 100,000 cycles after ``kill_i`` (100,733 in the
+``kill_done_o`` about 100,000 cycles after ``kill_i`` (100,580 in the
 top-level test ``mem_irq_progress``, killed just after the load committed).
 Unordered accesses keep up to 32 reads in flight and are far quicker.
 

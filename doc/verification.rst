@@ -1632,21 +1632,20 @@ every mutant.
      - 928 s
      - 6,265 s
      - passed
-   * - ``.ci/run`` on a clean clone of this build's final RTL with an
-       empty HOME, 8 cores, beside a whole-design synthesis and bench
-       builds of other work
-     - 961 s
-     - 6,070 s
+   * - ``.ci/run`` on a clean clone of this build's RTL with an empty
+       HOME, pinned to cores 0 and 1 while a whole-design synthesis, the
+       long runs and the netlist tests were held on cores 2 to 7
+     - 3,488 s
+     - 6,932 s
      - passed
-   * - the same with the final tests, pinned to cores 0 and 1 with every
-       other process kept off them
-     - 2,867 s
-     - 5,704 s
+   * - the same on 8 cores with no other work
+     - 1,310 s
+     - 9,260 s
      - passed
-   * - the same on the final commit of this build, 8 cores with no other
-       work
-     - 862 s
-     - 6,151 s
+   * - the same on the final commit of this build, which changed only the
+       map type of the sparse-mask test, 8 cores with no other work
+     - 1,154 s
+     - 8,552 s
      - passed
 
 The checks of the first eight-core run took these wall and CPU times.
@@ -1701,11 +1700,17 @@ instructions over 318,672 cycles, and the program has to be shortened.
 On two cores one slot holds the coverage builds and the other the mutants
 until the builds are done, and then every job shares both, so the slots
 stay busy and the wall time is about half the CPU time. Pinned to two cores,
-this build's run took 2,867 s: coverage 2,591 s, mutants 2,022 s, elab
-237 s, formal 253 s and lint 80 s, with the top-level bench built in 400 s
-and no line past 66 s (``top/top spike 10``). On eight cores the longest
-chain is the top-level bench's verilation, its compile over the free slots
-and its runs over up to eight slots, the longest about 66 s.
+this build's run took 3,488 s: coverage 3,101 s, mutants 1,997 s, elab
+310 s, formal 362 s and lint 76 s. On eight cores the final run took
+1,154 s: coverage 792 s, mutants 1,122 s, elab 358 s, formal 218 s and lint
+105 s, and its longest line was ``top/top spike 10`` at 76 s of CPU.
+
+The first eight-core run of this build took 1,310 s and 2,939 s of CPU in
+its test runs, against 1,916 s in the final one, with the same cycles. The
+sparse-mask test looked up bit-valued sets in a test-coroutine file, which
+the runner compiles at -O0, and the linker kept that file's unoptimized copy
+of the map lookup that the memory model's state compare also uses. The
+pinned run was on that commit. The test's sets now hold int values.
 
 Elaboration checks
 ==================

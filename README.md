@@ -121,9 +121,9 @@ are scheduled (section "Results in detail") and how CI samples the FP vectors
 | formal proofs | every task proved | 19 of 19 (4 more tasks run only with `FORMAL_FULL=1`) | `make formal` |
 | protocol models on the registered kill, commit and pre-pass rules | no counterexample | none (message model 106,674 states, memory-path model 65,959 states); each of the six decision variants gives its expected counterexample | `make model` |
 | mutants M02 and M09, equivalence with the design | proved equivalent or killed | both proved equivalent (996 and 34 partitions) on the RTL of `mvu_issue` and `mvu_seq`, which this build does not change | `dv/mutants/proofs/prove.sh` |
-| top-level testbench speed | none | 20,744 cycles in about 4 s of CPU in the coverage build (about 5,000 cycles per CPU-second) | `make test` (`top/top random 1`) |
+| top-level testbench speed | none | 20,744 cycles in about 7 s of CPU in the coverage build (about 3,000 cycles per CPU-second) | `make test` (`top/top random 1`) |
 | long random runs, 200,000 cycles each | no failure | `random`, `random_fault`, `random_units`, `random_units_fault`, `random_illegal` and `random_perm` passed, 201,585 to 222,216 cycles and 10,658 to 16,753 instructions each; `random_mem` passed at 206,166 cycles and 2,173 instructions | `make long` |
-| CI, `.ci/run` on a clean clone with an empty HOME | 30 minutes on 8 cores, 100 minutes on 2 | 8 cores with no other work: 862 s wall, 6,151 s CPU, passed (coverage 546 s, mutants 839 s, elab 241 s, formal 125 s, lint 62 s); pinned to cores 0 and 1: 2,867 s wall, 5,704 s CPU, passed (coverage 2,591 s, mutants 2,022 s) | `.ci/run` |
+| CI, `.ci/run` on a clean clone with an empty HOME | 30 minutes on 8 cores, 100 minutes on 2 | 8 cores with no other work: 1,154 s wall, 8,552 s CPU, passed (coverage 792 s, mutants 1,122 s, elab 358 s, formal 218 s, lint 105 s); pinned to cores 0 and 1, on the commit before the sparse-mask test's map type changed (testbench only): 3,488 s wall, 6,932 s CPU, passed (coverage 3,101 s, mutants 1,997 s) | `.ci/run` |
 
 Most figures of the table come from the logs of the eight-core `.ci/run` of
 the CI row, on this build's RTL. The verification plan (section "Build of
@@ -191,7 +191,7 @@ the longer story where there is one.
   cycle of the interrupt, so its timing depends on the output budget of the
   block's parent.
 - A kill can wait long for `kill_done_o` behind an ordered indexed load over
-  many pages (100,733 cycles in `top/top mem_irq_progress 1`), because the
+  many pages (100,580 cycles in `top/top mem_irq_progress 1`), because the
   committed load responds only when its whole pre-pass has cleared.
 - Five units are past their cell budget, all within a tenth of it (area
   table). Part of the excess of `mvu_vrf` is buffers on operand fields that
@@ -273,7 +273,7 @@ the longer story where there is one.
 - The runners' limits are wall time, so other work on the machine can push a
   run past them (verification plan, section "CI time").
 - `top/top spike 10` replays 368 instructions over about 320,000 cycles and
-  takes about 65 s of CPU, so on a loaded machine it has run past the 150 s
+  takes 71 to 76 s of CPU in this build's CI runs, so on a loaded machine it has run past the 150 s
   a line may take (161 s and 175 s in two eight-core runs beside other
   work). Its program is not shortened yet.
 - The specification gives no number for the time to an access's first bus
