@@ -381,6 +381,7 @@ module mvu_perm_mask
   logic     [             CountW-1:0] count_out;
   logic                               found_out;
   logic     [         ELEM_IDX_W-1:0] first_out;
+  logic     [                    8:0] part_out;
 
   logic                               s_write;
   logic     [            GROUP_W-1:0] s_payload;
@@ -474,6 +475,7 @@ module mvu_perm_mask
       .count_o  (count_out),
       .found_o  (found_out),
       .first_o  (first_out),
+      .part_o   (part_out),
       .write_o  (s_write),
       .payload_o(s_payload),
       .edge_o   (s_edge),
@@ -500,6 +502,8 @@ module mvu_perm_mask
   logic                       w_valid_q;
   logic                       w_write_q;
   logic                       w_final_q;
+  logic                       w_first_q;
+  logic     [            8:0] w_part_q;
   perm_op_e                   w_op_q;
   logic     [     SLOT_W-1:0] w_slot_q;
   logic     [GROUP_IDX_W-1:0] w_group_q;
@@ -629,6 +633,8 @@ module mvu_perm_mask
   always_ff @(posedge clk_i) begin
     if (op_advance) begin
       w_op_q <= op_op;
+      w_first_q <= beat_first;
+      w_part_q <= part_out;
       w_slot_q <= op_slot;
       w_group_q <= {op_vd, 1'b0} + GROUP_IDX_W'(op_step);
       w_payload_q <= s_payload;
@@ -644,6 +650,21 @@ module mvu_perm_mask
       steps_out_q <= '0;
     end else begin
       steps_out_q <= steps_out_q + StepsW'(step_issue) - StepsW'(w_drain);
+    end
+  end
+
+  // vcpop steps are summed here rather than beside the popcount, because the
+  // 256-bit count and a 13-bit add in one cycle missed timing after routing
+  logic [CountW-1:0] cpop_total_q;
+  logic [CountW-1:0] cpop_total;
+
+  assign cpop_total = (w_first_q ? '0 : cpop_total_q) + CountW'(w_part_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cpop_total_q <= '0;
+    end else if (w_drain && w_op_q == PERM_CPOP) begin
+      cpop_total_q <= cpop_total;
     end
   end
 
@@ -666,7 +687,9 @@ module mvu_perm_mask
       cpl_valid_q <= write_completes || empty_retire;
       if (write_completes) begin
         cpl_slot_q   <= w_slot_q;
-        cpl_scalar_q <= w_scalar ? w_payload_q[XLEN-1:0] : '0;
+        if (!w_scalar) cpl_scalar_q <= '0;
+        else if (w_op_q == PERM_CPOP) cpl_scalar_q <= XLEN'(cpop_total);
+        else cpl_scalar_q <= w_payload_q[XLEN-1:0];
       end else if (empty_retire) begin
         // vl 0 results
         cpl_slot_q   <= order_slot;

@@ -27,6 +27,8 @@ module mvu_perm_mask_step
     output logic     [     CountW-1:0] count_o,
     output logic                       found_o,
     output logic     [ ELEM_IDX_W-1:0] first_o,
+    // Set bits of a vcpop step, summed by the caller
+    output logic     [            8:0] part_o,
     // Step result
     output logic                       write_o,
     output logic     [    GROUP_W-1:0] payload_o,
@@ -148,6 +150,7 @@ module mvu_perm_mask_step
   assign source_count = count_ones256(source);
   assign source_first = first_one256(source);
   assign source_any   = (source != '0);
+  assign part_o       = source_count;
 
   // viota and vid steps. vid is viota of all ones.
 
@@ -311,12 +314,9 @@ module mvu_perm_mask_step
       end
     end else if (is_count) begin
       write_o = 1'b0;
-      count_o = count_i + CountW'(source_count);
       found_o = found_i || source_any;
       if (!found_i) first_o = first_here;
-      if (op_i == PERM_CPOP) payload_o = GROUP_W'(count_o);
-      else if (found_o) payload_o = GROUP_W'(first_o);
-      else payload_o = GROUP_W'({XLEN{1'b1}});
+      if (op_i == PERM_FIRST) payload_o = found_o ? GROUP_W'(first_o) : GROUP_W'({XLEN{1'b1}});
     end else if (is_elem) begin
       payload_o = elem_data;
       be_o = elem_be;
