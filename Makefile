@@ -129,14 +129,18 @@ clean:
 # Synthesis and layout on ASAP7 (OpenROAD-flow-scripts)
 
 SYN_BUILD := $(abspath $(BUILD))/syn
-SYN_CORES ?= 2
+SYN_CORES ?= $(shell nproc)
 
-# Units up to 40,000 cells are laid out whole, larger ones by their lane or
-# engine modules or at a reduced depth. mvu_seq has neither, so its run
-# stops at the cell check.
+# mvu_issue, mvu_seq and mvu_lsu_addr are laid out whole, mvu_lsu_data with a
+# 16-entry reorder buffer, and the other units by the modules they are built
+# from: one lane, the engines of mvu_perm, the divider of mvu_imul, the
+# write buffer of mvu_fma, and the arbiters and one operand collector of
+# mvu_vrf. The collector takes the parameters of the FMA's row, its largest.
 PNR_UNITS ?= mvu_perm_mask mvu_ialu_lane mvu_imul_lane mvu_perm_move mvu_perm_red \
-	mvu_vrf_lane mvu_fdiv_lane mvu_issue mvu_lsu_addr mvu_fma_lane mvu_lsu_data mvu_seq
+	mvu_vrf_lane mvu_fdiv_lane mvu_issue mvu_lsu_addr mvu_fma_lane mvu_lsu_data mvu_seq \
+	mvu_imul_div mvu_fma_wb mvu_vrf_read_arb mvu_vrf_write_arb mvu_vrf_collect
 PNR_SIZE_mvu_lsu_data := ROB_DEPTH 16
+PNR_SIZE_mvu_vrf_collect := READS 7 MAX_RATIO 5 DEPTH 162 COPY 2 MASK 1
 
 comma := ,
 space := $(subst ,, )
@@ -166,7 +170,14 @@ synth: syn-copy-mvu_top
 	$(call ORFS,mvu_top) run RUN_SCRIPT=$(CURDIR)/syn/report.tcl \
 		RUN_LOG_NAME_STEM=report REPORT_FILE=$(SYN_BUILD)/synth_report.txt
 
-pnr: $(addprefix pnr-,$(PNR_UNITS))
+# Every unit is run, even after one fails, and the table decides
+pnr:
+	@failed=; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-$$unit || failed="$$failed $$unit"; \
+	done; \
+	$(MAKE) --no-print-directory pnr-table || failed="$$failed (table)"; \
+	test -z "$$failed" || { echo "make pnr failed:$$failed"; exit 1; }
 
 # One unit alone at full size, synthesized and timed (make synth-mvu_fma).
 # Its submodules are kept, so the report can name what dominates it.
@@ -175,16 +186,10 @@ synth-%: syn-copy-%
 	$(call ORFS,$*) SYNTH_HIERARCHICAL=1 run RUN_SCRIPT=$(CURDIR)/syn/report.tcl \
 		RUN_LOG_NAME_STEM=report REPORT_FILE=$(SYN_BUILD)/synth_$*.txt
 
-# A unit still past 40,000 cells after synthesis stops here, because its
-# layout would take hours and most of the machine's memory
 pnr-%: syn-copy-%
 	rm -rf $(foreach dir,logs objects reports results,$(SYN_BUILD)/$(dir)/asap7/$*) \
-		$(SYN_BUILD)/pnr_$*.txt $(SYN_BUILD)/pnr_$*.skip
+		$(SYN_BUILD)/pnr_$*.txt
 	$(call ORFS,$*) DESIGN_SIZE="$(PNR_SIZE_$*)" synth
-	cells=$$(awk '/ cells$$/ { print $$1; exit }' $(SYN_BUILD)/reports/asap7/$*/base/synth_stat.txt); \
-	test -n "$$cells" || { echo "$*: no cell count in synth_stat.txt"; exit 1; }; \
-	test $$cells -le 40000 || { echo "not laid out, $$cells cells past 40,000" > $(SYN_BUILD)/pnr_$*.skip; \
-		echo "$*: $$cells cells, past 40,000 at this size"; exit 1; }
 	$(call ORFS,$*) DESIGN_SIZE="$(PNR_SIZE_$*)" finish
 	$(call ORFS,$*) DESIGN_SIZE="$(PNR_SIZE_$*)" run RUN_SCRIPT=$(CURDIR)/syn/report.tcl \
 		RUN_LOG_NAME_STEM=report REPORT_FILE=$(SYN_BUILD)/pnr_$*.txt
@@ -195,4 +200,3 @@ pnr-table:
 		$(PNR_SIZE_$(unit)),:$(subst $(space),$(comma),$(strip $(PNR_SIZE_$(unit))))))
 
 .PHONY: synth pnr netlist-test netlist-reset pnr-table
-.NOTPARALLEL: pnr

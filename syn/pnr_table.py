@@ -23,10 +23,7 @@ ROUTER_VIOLATIONS = re.compile(r"Number of violations = (\d+)\.")
 
 
 def step_reached(base, unit):
-    """Last step a run has finished, or why it was not laid out."""
-    skipped = base / f"pnr_{unit}.skip"
-    if skipped.exists():
-        return skipped.read_text().strip()
+    """Last step a run has finished"""
     results = base / "results" / "asap7" / unit / "base"
     logs = base / "logs" / "asap7" / unit / "base"
     for name, step in STEPS:
