@@ -133,12 +133,12 @@ SYN_CORES ?= $(shell nproc)
 
 # mvu_issue, mvu_seq and mvu_lsu_addr are laid out whole, mvu_lsu_data with a
 # 16-entry reorder buffer, and the other units by the modules they are built
-# from: one lane, the engines of mvu_perm, the divider of mvu_imul, the
-# write buffer of mvu_fma, and the arbiters and one operand collector of
-# mvu_vrf. The collector takes the parameters of the FMA's row, its largest.
+# from: one lane, the engines of mvu_perm, the divider of mvu_imul, and one
+# operand collector of mvu_vrf, with the parameters of the FMA's row, its
+# largest
 PNR_UNITS ?= mvu_perm_mask mvu_ialu_lane mvu_imul_lane mvu_perm_move mvu_perm_red \
 	mvu_vrf_lane mvu_fdiv_lane mvu_issue mvu_lsu_addr mvu_fma_lane mvu_lsu_data mvu_seq \
-	mvu_imul_div mvu_fma_wb mvu_vrf_read_arb mvu_vrf_write_arb mvu_vrf_collect
+	mvu_imul_div mvu_vrf_collect
 PNR_SIZE_mvu_lsu_data := ROB_DEPTH 16
 PNR_SIZE_mvu_vrf_collect := READS 7 MAX_RATIO 5 DEPTH 162 COPY 2 MASK 1
 
