@@ -1430,8 +1430,9 @@ unit that grows more than a tenth past its share is redesigned before it lands.
      - 35,000
 
 Four FP64-capable FMA lanes and four full-rate 64 x 64 integer multipliers
-take more than a third of the block. Layout runs unit by unit, and a unit past
-40,000 cells is laid out by its lane or engine modules or at a reduced depth.
+take more than a third of the block. Layout runs unit by unit, and a unit
+whose layout would take most of the machine is laid out by the modules it is
+built from or at a reduced depth.
 
 Unit boundaries
 ---------------
@@ -1702,10 +1703,10 @@ Layout
 ======
 
 Each unit is laid out alone with the OpenROAD flow on ASAP7 (``make pnr``),
-from the same flow configuration and constraint file as its synthesis. A unit
-of up to 40,000 cells is laid out whole. A larger one is laid out by the
-module it repeats, by its engines, or at a reduced depth, because a layout of
-50,000 cells or more takes hours and most of the machine's memory.
+from the same flow configuration and constraint file as its synthesis. Units
+of up to about 55,000 cells are laid out whole. The others are laid out by the
+modules they are built from, because the detailed router of a 20,000-cell
+module already takes 6 to 12 GB and one to two hours.
 
 .. list-table::
    :header-rows: 1
@@ -1713,21 +1714,31 @@ module it repeats, by its engines, or at a reduced depth, because a layout of
 
    * - Unit
      - Laid out as
-   * - ``mvu_issue``, ``mvu_lsu_addr``
+   * - ``mvu_issue``, ``mvu_seq``, ``mvu_lsu_addr``
      - the whole unit
-   * - ``mvu_fma``, ``mvu_imul``, ``mvu_fdiv``, ``mvu_ialu``
-     - one lane (``mvu_fma_lane``, ``mvu_imul_lane``, ``mvu_fdiv_lane``,
-       ``mvu_ialu_lane``)
+   * - ``mvu_lsu_data``
+     - the whole unit with a 16-entry reorder buffer (``ROB_DEPTH`` 16)
+   * - ``mvu_fma``
+     - one lane (``mvu_fma_lane``)
+   * - ``mvu_imul``
+     - one lane (``mvu_imul_lane``) and the divider (``mvu_imul_div``)
+   * - ``mvu_fdiv``, ``mvu_ialu``
+     - one lane (``mvu_fdiv_lane``, ``mvu_ialu_lane``)
    * - ``mvu_vrf``
-     - one lane slice with its four banks (``mvu_vrf_lane``)
+     - one lane slice with its four banks (``mvu_vrf_lane``) and the
+       operand collector of the FMA's row (``mvu_vrf_collect``), the largest
+       of its nine
    * - ``mvu_perm``
      - its three engines (``mvu_perm_red``, ``mvu_perm_move``,
        ``mvu_perm_mask``)
-   * - ``mvu_lsu_data``
-     - the whole unit with a 16-entry reorder buffer (``ROB_DEPTH`` 16)
-   * - ``mvu_seq``
-     - not laid out, because it has neither lanes nor a size parameter, and
-       its 53,982 cells are past 40,000 (``make pnr-mvu_seq`` stops there)
+
+The logic that each of the lane and engine units keeps at its own level is in
+no layout. That is their control and queues, the eight smaller operand
+collectors and both arbiters of ``mvu_vrf``, and the write buffer of
+``mvu_fma``. The arbiters have no registers, so the constraint file, whose
+port delays count from a register of the unit, cannot time them alone, and
+the write buffer is five register-file macros with 89 cells around them.
+``make synth`` synthesizes and times all of it with the rest.
 
 Every unit uses the same flow settings. The core is a square at 40 %
 utilization with a 2 um margin, and the register-file macros are placed with a
@@ -1756,14 +1767,16 @@ A layout passes when all of the following hold:
   fast corner (BC), with the extracted parasitics.
 
 The detailed router starts out with thousands of violations, mostly
-end-of-line keep-outs on M2, and clears most of them in iteration 3.
-``mvu_ialu_lane`` (8,238 cells) had 3,903
-violations after iteration 0, 702 after iteration 2, 16 after iteration 3 and
-none after iteration 4. Its whole layout took 67 minutes with two threads on a
-loaded machine and at most 3.3 GB of memory. ``mvu_perm_mask`` (19,228 cells)
-needed 6.4 GB and about 30 minutes per router iteration under the same load,
-with 8,246 violations after iteration 0 and 1,592 after iteration 1.
+end-of-line keep-outs on M2, and clears most of them by iteration 3. A few
+spacing faults beside the power vias on M3 and at macro pins can last into
+the stubborn-tile iterations, whose larger regions almost double the
+router's memory. ``mvu_perm_move`` (24,855 cells after layout) had 9,557 violations after
+iteration 0, 1,606 after iteration 1, 60 after iteration 3, 5 after
+iteration 6 and none after iteration 7. Its whole layout took 2.1 hours with
+three threads beside other layouts, at up to 10.7 GB.
 
+``make pnr`` runs every unit of the list even after one fails, and then
+``make pnr-table``, so it fails when any unit lacks a passing report.
 ``make pnr-table`` reads each unit's report into one row (cells, area, setup
 and hold slack per corner, DRC count, unrouted nets). It fails when a report
 is missing, when a section of it is missing, or when it cannot parse a line,

@@ -168,10 +168,11 @@ named line is not in the list.
        ``mvu_imul`` and ``mvu_lsu_data`` are 40,000 to 60,000 each, too big
        for the layout flow in reasonable time.
      - low
-     - Per-lane slices and depth parameters, so ``make pnr`` runs each unit
-       at reduced size from one config and SDC.
-     - ``make pnr`` (outside CI), completed on ``mvu_ialu_lane``,
-       ``mvu_imul_lane`` and ``mvu_fdiv_lane`` of its twelve units so far
+     - ``make pnr`` lays out the small units whole and the others by the
+       modules they are built from, or at a reduced depth, from one config
+       and SDC.
+     - ``make pnr`` (outside CI), which has laid out ten of its fourteen
+       entries (verification plan, section "Layout runs")
    * - S1
      - A ``vse`` retires before its writes are done, and a younger scalar
        load to the same address reads the old data.

@@ -1475,7 +1475,8 @@ Make targets
        (``make synth-<unit>``), with cells per unit and its largest parts
      - outside CI
    * - ``pnr``
-     - OpenROAD flow on ASAP7, units at reduced size from one config and SDC
+     - OpenROAD flow on ASAP7 of every unit, whole or by the modules it is
+       built from, from one config and SDC, then ``pnr-table``
      - outside CI
    * - ``netlist-test``
      - ``top/top smoke 1`` in Verilator on the netlist of ``make synth``
@@ -1838,8 +1839,10 @@ fair comparison.
      - 131 s
      - 1.3 GB
 
-Both targets pass on the netlist of this build's whole-design run (823,627
-cells with the register-file macros, see `Whole-design synthesis`_).
+Both targets pass on the netlist of the previous build's whole-design run
+(823,627 cells with the register-file macros), whose RTL differs from this
+build's only in the mask engine of ``mvu_perm``. They were not run again on
+this build's netlist.
 ``make netlist-test`` wrote the netlist with its cells in place in 18 s,
 built the testbench on it in Verilator in 841 s at a peak of 6.7 GB, and
 ``top/top smoke 1`` passed on it in 5 s. ``make netlist-reset`` built it in
@@ -2345,10 +2348,10 @@ Unit synthesis
 --------------
 
 Each row of the area table is one unit synthesized alone with
-``make synth-<unit>``. ``mvu_lsu_addr`` was synthesized on this build's
-RTL. The RTL of the other nine has not changed since their rows were
-measured, apart from one assertion of ``mvu_imul``, which synthesis does not
-read.
+``make synth-<unit>``. ``mvu_perm`` was synthesized on this build's RTL,
+and ``mvu_lsu_addr`` on the previous one, whose RTL of that unit is the same.
+The RTL of the other eight has not changed since their rows were measured,
+apart from one assertion of ``mvu_imul``, which synthesis does not read.
 The cell counts leave out the register-file macros, and in ``mvu_lsu_data``
 the two field buffers of the segment path and the error-address table of its
 read ids are such macros. Five units are past their budget, all within a tenth
@@ -2362,7 +2365,7 @@ of it.
      - Past budget
      - Note
    * - ``mvu_perm``
-     - 7.7 %
+     - 7.2 %
      - It registers every port now and was 70,797 cells before.
    * - ``mvu_lsu_addr``
      - 6.7 %
@@ -2380,8 +2383,9 @@ of it.
      - 0.9 %
      -
 
-``mvu_perm`` meets 400 MHz alone with +511 ps (``make synth-mvu_perm``),
-since the mask engine reads a beat's fields from a register. The registers
+``mvu_perm`` meets 400 MHz alone with +601 ps (``make synth-mvu_perm``),
+since the mask engine reads a beat's fields from a register and sums the
+steps of a vcpop at its write stage. The registers
 on its ports cost it about 6 % of its own throughput in ``unit/perm
 compress 1`` and ``scalar 1``, because requests, writes and completions
 leave a cycle later.
@@ -2390,12 +2394,14 @@ Whole-design synthesis
 ----------------------
 
 ``make synth`` of the whole of ``mvu_top`` meets 400 MHz on this build's RTL.
-It gives 823,627 cells, and the worst setup slack at the slow corner is
-+158 ps, with no failing endpoint of 75,415. The least slack is inside
-``mvu_ialu``, on the fanout of a step register into its write register.
-Paths between units meet the clock by +382 ps or more (a register-file macro
-of ``mvu_fma`` into the gather engine of ``mvu_perm``), and the ports by
-+1,166 ps.
+It gives 824,566 cells, and the worst setup slack at the slow corner is
++158 ps, with no failing endpoint of 75,435. It ran in 1.8 hours beside the
+layouts. The least slack is inside ``mvu_ialu``, on the fanout of a step
+register into its write register, and the ports meet the clock by
++1,166 ps. On the previous build, whose RTL differs only in the mask engine,
+paths between units met the clock by +382 ps or more (a register-file macro
+of ``mvu_fma`` into the gather engine of ``mvu_perm``). They were not
+extracted again. The table gives each unit of this build's run.
 
 .. list-table::
    :header-rows: 1
@@ -2405,8 +2411,8 @@ of ``mvu_fma`` into the gather engine of ``mvu_perm``), and the ports by
      - Cells
      - Worst setup slack
    * - ``mvu_fma``
-     - 154,677
-     - +626 ps
+     - 154,975
+     - +603 ps
    * - ``mvu_imul``
      - 134,182
      - +721 ps
@@ -2414,11 +2420,11 @@ of ``mvu_fma`` into the gather engine of ``mvu_perm``), and the ports by
      - 106,801
      - +466 ps
    * - ``mvu_vrf``
-     - 106,650
+     - 106,668
      - +508 ps
    * - ``mvu_perm``
-     - 74,957
-     - +303 ps
+     - 75,580
+     - +338 ps
    * - ``mvu_lsu_data``
      - 65,779
      - +313 ps
@@ -2438,7 +2444,7 @@ of ``mvu_fma`` into the gather engine of ``mvu_perm``), and the ports by
      - 1
      -
 
-The largest parts in that run are these.
+The largest parts in the previous build's run are these.
 
 .. list-table::
    :header-rows: 1
@@ -2472,46 +2478,76 @@ The netlist tests (see `Netlist tests`_) pass on this netlist.
 Layout runs
 -----------
 
-Every unit of the layout table was laid out alone by ``make pnr`` from
-``syn/config.mk`` and ``syn/constraint.sdc``. ``mvu_imul_lane`` and
-``mvu_fdiv_lane`` took 2.4 and 2.6 hours from global routing on with two
-threads, at up to 7.0 GB each, and their RTL has not changed since.
-``mvu_perm_red`` was laid out on this build's RTL with three threads in
-1.4 hours (``make pnr-mvu_perm_red SYN_CORES=3``), its detailed router at up
-to about 9 GB.
-
-``make pnr`` has completed four of its twelve units, each with every net
-routed, no DRC violation and positive setup and hold slack at both corners.
-The other eight stand as follows.
+Every entry of the layout table was laid out alone by ``make pnr-<entry>``
+from ``syn/config.mk`` and ``syn/constraint.sdc``, several side by side on
+eight cores and 24 GB. The detailed router is where the time and memory go.
+A unit of 20,000 cells starts it with 7,000 to 10,000 violations, which take
+five to eight iterations to clear, and its memory peaks at 9 to 14 GB in the
+stubborn-tile iterations that the last few violations need. Two such routers
+fill the machine, so a queue let at most two run and stopped the younger when
+memory ran short.
 
 .. list-table::
    :header-rows: 1
-   :widths: 35 65
+   :widths: 22 78
 
-   * - Unit
-     - State
+   * - Entry
+     - Run
    * - ``mvu_perm_mask``
-     - stopped in detailed routing at 1,592 violations after its second
-       iteration on an earlier build, for lack of time and memory on a
-       shared machine, and its RTL has changed since (beat-field register)
+     - On the RTL before this build's change to the mask engine, the worst
+       path after global routing was -31.6 ps, from ``opnd_i`` (the step
+       limit in ``ctx``) through the 256-bit popcount of a vcpop step and the
+       13-bit add into ``run_count_q``. With the sum moved to the write stage
+       it passed at +96.3 ps. Its first detailed route was killed by the
+       kernel at 11.6 GB in the sixth stubborn-tile iteration with 8
+       violations left, when another router also grew. On the rerun from the
+       global route the router took 60 minutes with three threads and
+       peaked at 13.6 GB.
    * - ``mvu_perm_move``
-     - 22,516 cells. On this build's RTL its detailed router was killed
-       twice when the machine ran out of memory, at 9.6 GB (first
-       iteration, 9,554 violations) and 10.2 GB. Global routing had a worst
-       setup slack of +24.75 ps at the slow corner and no hold violation
-       (estimated parasitics).
+     - 2.1 hours in all, 98 minutes of it in the router, with three
+       threads, at up to 10.7 GB. Violations after each iteration: 9,557,
+       1,606, 1,180, 60, 9, 5, 5 and 0.
    * - ``mvu_issue``
-     - on this build's RTL, its detailed router was killed at 8.7 GB when
-       the machine ran out of memory during a CI run and a netlist build
-   * - ``mvu_vrf_lane``, ``mvu_lsu_addr``, ``mvu_fma_lane``,
-       ``mvu_lsu_data``
-     - not started
+     - Its first detailed route was stopped to free memory. The rerun from
+       the global route took 44 minutes with four threads, at up to 9.2 GB.
+       Violations: 6,919, 864, 472, 9 and 0.
+   * - ``mvu_vrf_lane``
+     - 930 cells around four register-file macros, at up to 2.7 GB.
+   * - ``mvu_lsu_addr``
+     - laid out whole (39,986 cells after the flow's synthesis). Its first
+       detailed route was stopped to free memory. The rerun from the global
+       route took 63 minutes with four threads, at up to
+       13.6 GB. Violations: 10,620, 1,223, 685, 17, 2, 2 and 0.
+   * - ``mvu_fma_lane``
+     - Its first detailed route was stopped to free memory. On the rerun
+       from the global route the router took 33 minutes with six threads,
+       at up to 11.6 GB. Violations: 7,792, 1,127, 720, 17, 2, 2 and 0.
+   * - ``mvu_ialu_lane``, ``mvu_imul_lane``, ``mvu_fdiv_lane``,
+       ``mvu_perm_red``
+     - laid out on earlier builds whose RTL of these modules is the same as
+       this build's, with the same flow settings, and not run again
    * - ``mvu_seq``
-     - not laid out, because it has 54,687 cells, no lane or engine module
-       and no size parameter
+     - 54,687 cells. Its detailed router held 11.8 GB after 30% of the first
+       iteration (19 minutes), with 8,388 violations so far, and was stopped
+       to let the other units route. Its whole route would need the machine
+       to itself for several hours.
+   * - ``mvu_lsu_data``
+     - 65,575 cells at a 16-entry reorder buffer. Clock tree synthesis fails
+       in its detailed placement. The macro placer packs the register-file
+       macros into the corners 4 um apart, so their 2 um halos close the
+       channels between them, and three clock buffers of the macros' own
+       clock net (36 sinks) are put in such a channel at the top edge. The
+       nearest free rows are about 34 um away, beyond the placer's
+       displacement limit of 100 rows.
+   * - ``mvu_imul_div``, ``mvu_vrf_collect``
+     - synthesized (17,944 and 16,830 cells) and floorplanned without fault,
+       not routed for lack of time
+   * - ``mvu_vrf_read_arb``, ``mvu_vrf_write_arb``, ``mvu_fma_wb``
+     - not entries. The arbiters have no registers, so the constraint file's
+       reference register is missing, and the write buffer is five macros
+       with 89 cells, which the macro placer cannot fit into a core sized
+       for 40% utilization of its cells.
 
-A unit takes two to three hours with two threads on our shared machine, and
-``make pnr`` stops at the first unit that fails unless it runs with ``-k``.
 The fast-corner Liberty files have arcs on XOR2, XNOR2 and half-adder cells
 that the slow-corner ones lack (STA-1111 warnings), so the fast-corner timing
 of those cells may be off.

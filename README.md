@@ -81,7 +81,7 @@ installs the packages (rumur and device-tree-compiler as well) and runs
 | `make fpvec` | the FP acceptance run through the FMA, FP divide and reduction adder testbenches, `FPVEC_COUNT` sets per operation, format and rounding mode (one million by default), outside CI |
 | `make long` | each random top-level test once for `LONG_CYCLES` cycles (200,000 by default), outside CI |
 | `make synth`, `make synth-<unit>` | ORFS synthesis and timing on ASAP7 of the whole design or of one unit alone, with cells per unit and each unit's largest parts, outside CI |
-| `make pnr`, `make pnr-table` | ORFS layout of every unit (large units by lane or engine module) and the table of its results, outside CI |
+| `make pnr`, `make pnr-table` | ORFS layout of every unit, whole or by the modules it is built from, and the table of the results; goes on past a failing unit and fails at the end, outside CI |
 | `make netlist-test`, `make netlist-reset` | the `make synth` netlist of `mvu_top` running `top/top smoke 1` in Verilator, and leaving reset from unknown state in Icarus with every control output known, outside CI; `NETLIST_UNIT=<unit>` puts one unit's netlist in the RTL instead |
 | `make model` | the Murphi protocol models, outside CI |
 
@@ -145,33 +145,58 @@ redesigned.
 | `mvu_imul` | 131,304 | 135,000 | +716 ps |
 | `mvu_fma` | 152,980 | 155,000 | +633 ps |
 | `mvu_fdiv` | 106,357 | 105,000 | +513 ps |
-| `mvu_perm` | 75,409 | 70,000 | +511 ps |
+| `mvu_perm` | 75,073 | 70,000 | +601 ps |
 | `mvu_lsu_addr` | 42,681 | 40,000 | +469 ps |
 | `mvu_lsu_data` | 65,573 | 65,000 | +445 ps |
-| `mvu_top`, whole, `make synth` | 823,627 | about 800,000 | +158 ps (no failing endpoint) |
+| `mvu_top`, whole, `make synth` | 824,566 | about 800,000 | +158 ps (no failing endpoint) |
 
-In the whole-design run, paths between units meet the clock by +382 ps or
-more, and the ports by +1,166 ps (verification plan, section "Whole-design
-synthesis").
+The whole-design run is on this build's RTL. Its ports meet the clock by
++1,166 ps. Paths between units met it by +382 ps or more in the previous
+build's run, and were not extracted again (verification plan, section
+"Whole-design synthesis").
 
 ### Layout
 
-Each unit is laid out alone with `make pnr`, and `make pnr-table` reads the
-results into one table. Every net is routed, the detailed router left no DRC
-violation, and setup and hold slack are positive at the slow (WC) and fast
-(BC) corner with extracted parasitics.
+`make pnr` lays out each entry of its list alone with the OpenROAD flow on
+ASAP7, from `syn/config.mk` and `syn/constraint.sdc`, and then runs `make
+pnr-table`, which reads every report into one table. It goes on past a
+failing entry and fails at the end when any entry lacks a passing report.
+`mvu_issue`, `mvu_seq` and `mvu_lsu_addr` are laid out whole, `mvu_lsu_data`
+with a 16-entry reorder buffer, and the other units by the modules they are
+built from: one lane of `mvu_fma`, `mvu_imul`, `mvu_fdiv`, `mvu_ialu` and
+`mvu_vrf`, the three engines of `mvu_perm`, the divider of `mvu_imul`, and the
+operand collector of the FMA's row in `mvu_vrf`. The logic each of these
+units keeps at its own level is in no layout (known issues). A layout passes
+when every net is routed, the detailed router leaves no DRC violation, and
+setup and hold slack are zero or more at the slow (WC) and fast (BC) corner
+with extracted parasitics.
 
-| unit | cells | area (um2) | WC setup | WC hold | BC setup | BC hold | DRC | unrouted nets |
-|---|---|---|---|---|---|---|---|---|
-| `mvu_ialu_lane` | 8,238 | 845.4 | +56.2 ps | +104.7 ps | +806.7 ps | +51.5 ps | 0 | 0 |
-| `mvu_imul_lane` | 21,309 | 2,671.0 | +205.3 ps | +73.3 ps | +891.9 ps | +36.8 ps | 0 | 0 |
-| `mvu_fdiv_lane` | 20,207 | 2,381.0 | +177.0 ps | +63.4 ps | +1,133.9 ps | +39.4 ps | 0 | 0 |
-| `mvu_perm_red` | 22,927 | 2,667.8 | +256.7 ps | +50.7 ps | +1,367.3 ps | +26.1 ps | 0 | 0 |
+| entry | cells | area (um2) | WC setup | WC hold | BC setup | BC hold | DRC | unrouted nets | RTL |
+|---|---|---|---|---|---|---|---|---|---|
+| `mvu_perm_mask` | 18,599 | 2,163.4 | +96.3 ps | +55.4 ps | +1,102.9 ps | +36.7 ps | 0 | 0 | this build |
+| `mvu_perm_move` | 24,855 | 7,291.9 | +36.5 ps | +66.0 ps | +1,025.5 ps | +24.6 ps | 0 | 0 | this build |
+| `mvu_issue` | 25,644 | 3,410.3 | +358.4 ps | +46.7 ps | +1,174.6 ps | +34.6 ps | 0 | 0 | this build |
+| `mvu_vrf_lane` | 930 | 1,191.1 | +1,659.4 ps | +43.3 ps | +1,706.3 ps | +19.8 ps | 0 | 0 | this build |
+| `mvu_lsu_addr` | 39,986 | 5,388.1 | +91.0 ps | +72.7 ps | +1,118.4 ps | +37.0 ps | 0 | 0 | this build |
+| `mvu_fma_lane` | 33,343 | 4,348.8 | +189.8 ps | +44.7 ps | +1,148.2 ps | +24.5 ps | 0 | 0 | this build |
+| `mvu_ialu_lane` | 8,238 | 845.4 | +56.2 ps | +104.7 ps | +806.7 ps | +51.5 ps | 0 | 0 | earlier build, unchanged since |
+| `mvu_imul_lane` | 21,309 | 2,671.0 | +205.3 ps | +73.3 ps | +891.9 ps | +36.8 ps | 0 | 0 | earlier build, unchanged since |
+| `mvu_fdiv_lane` | 20,207 | 2,381.0 | +177.0 ps | +63.4 ps | +1,133.9 ps | +39.4 ps | 0 | 0 | earlier build, unchanged since |
+| `mvu_perm_red` | 22,927 | 2,667.8 | +256.7 ps | +50.7 ps | +1,367.3 ps | +26.1 ps | 0 | 0 | earlier build, unchanged since |
+
+`mvu_seq`, `mvu_lsu_data`, `mvu_imul_div` and `mvu_vrf_collect` have no
+layout yet (known issues), so `make pnr` still fails. Each entry above was
+run as `make pnr-<entry>`, several side by side, and the four from earlier
+builds were not run again, because neither their RTL nor the flow settings
+have changed since. The verification plan (section "Layout runs") gives the
+times, the memory and the router's progress.
 
 ### Netlist tests
 
-Both netlist tests passed on the netlist of this build's whole-design `make
-synth` run (area table). `make netlist-test` runs `top/top smoke 1` on it in
+Both netlist tests passed on the netlist of the previous build's
+whole-design `make synth` run (823,627 cells), whose RTL differs from this
+build's only in the mask engine of `mvu_perm`. They were not run again on
+this build's netlist. `make netlist-test` runs `top/top smoke 1` on it in
 Verilator, and `make netlist-reset` brings it out of reset from unknown state in
 Icarus with all 12 control outputs known, `resp_o` included. With
 `NETLIST_UNIT`, the `make synth-<unit>` netlists of `mvu_fma` and `mvu_issue`
@@ -206,11 +231,24 @@ the longer story where there is one.
 - The top-level `kill_i` now reaches the move-report registers of
   `mvu_lsu_data` through a few gates, so that input no longer has a whole
   cycle inside the block.
-- `make pnr` has completed four units of twelve (layout table), because a
-  unit takes one and a half to three hours on a shared machine, and the
-  detailed routers of `mvu_perm_move` (twice, at 9.6 and 10.2 GB) and
-  `mvu_issue` (at 8.7 GB) were killed when the machine ran out of memory.
-  `mvu_seq` (54,687 cells) has not been laid out, whole or in parts.
+- `make pnr` fails, because four of its fourteen entries have no layout.
+  The detailed router of `mvu_seq` (54,687 cells) held 11.8 GB a third of
+  the way through its first iteration, more than the machine could give
+  beside the other layouts, so it was stopped. `mvu_lsu_data` at a 16-entry
+  reorder buffer (65,575 cells) stops at clock tree synthesis, because three
+  clock buffers of the register-file macros land in a 4 um channel between
+  macros that their 2 um halos close, and detailed placement cannot move
+  them out. `mvu_imul_div` (17,944 cells) and `mvu_vrf_collect` (16,830
+  cells) were synthesized and floorplanned but not routed, for lack of time.
+- The logic that `mvu_fma`, `mvu_imul`, `mvu_fdiv`, `mvu_ialu`, `mvu_vrf` and
+  `mvu_perm` keep at their own level is in no layout: their own control and
+  queues, the eight smaller operand collectors and both arbiters of
+  `mvu_vrf` (the arbiters have no registers of their own, so the constraint
+  file cannot time them alone), and the five write-buffer macros of
+  `mvu_fma`. `make synth` times all of it with the rest.
+- The detailed router needs 9 to 14 GB for a module of 20,000 to 43,000
+  cells, most of it in the stubborn-tile iterations, so two such layouts at
+  once fill a 24 GB machine.
 - Fast-corner timing of XOR2, XNOR2 and half-adder cells may be off, because
   the fast-corner Liberty files have arcs on them that the slow-corner ones
   lack (STA-1111 warnings).
