@@ -1648,6 +1648,12 @@ every mutant.
      - 1,154 s
      - 8,552 s
      - passed
+   * - ``.ci/run`` on a clean clone of the layout build, whose RTL changes
+       only the mask engine, on a later machine at 2.0 GHz (the runs above
+       were at 2.6 GHz), 8 cores with no other work
+     - 1,738 s
+     - 12,788 s
+     - passed
 
 The checks of the first eight-core run took these wall and CPU times.
 
@@ -1705,6 +1711,12 @@ this build's run took 3,488 s: coverage 3,101 s, mutants 1,997 s, elab
 310 s, formal 362 s and lint 76 s. On eight cores the final run took
 1,154 s: coverage 792 s, mutants 1,122 s, elab 358 s, formal 218 s and lint
 105 s, and its longest line was ``top/top spike 10`` at 76 s of CPU.
+
+The layout build's run on the slower machine took 1,738 s on eight cores:
+coverage 1,106 s, mutants 1,647 s, elab 399 s, formal 256 s and lint 120 s.
+It was not run pinned to two cores. With its 12,788 s of CPU it would take
+about 107 minutes there even with both slots busy throughout, past the
+100-minute target.
 
 The first eight-core run of this build took 1,310 s and 2,939 s of CPU in
 its test runs, against 1,916 s in the final one, with the same cycles. The

@@ -123,7 +123,7 @@ are scheduled (section "Results in detail") and how CI samples the FP vectors
 | mutants M02 and M09, equivalence with the design | proved equivalent or killed | both proved equivalent (996 and 34 partitions) on the RTL of `mvu_issue` and `mvu_seq`, which this build does not change | `dv/mutants/proofs/prove.sh` |
 | top-level testbench speed | none | 20,744 cycles in about 7 s of CPU in the coverage build (about 3,000 cycles per CPU-second) | `make test` (`top/top random 1`) |
 | long random runs, 200,000 cycles each | no failure | `random`, `random_fault`, `random_units`, `random_units_fault`, `random_illegal` and `random_perm` passed, 201,585 to 222,216 cycles and 10,658 to 16,753 instructions each; `random_mem` passed at 206,166 cycles and 2,173 instructions | `make long` |
-| CI, `.ci/run` on a clean clone with an empty HOME | 30 minutes on 8 cores, 100 minutes on 2 | 8 cores with no other work: 1,154 s wall, 8,552 s CPU, passed (coverage 792 s, mutants 1,122 s, elab 358 s, formal 218 s, lint 105 s); pinned to cores 0 and 1, on the commit before the sparse-mask test's map type changed (testbench only): 3,488 s wall, 6,932 s CPU, passed (coverage 3,101 s, mutants 1,997 s) | `.ci/run` |
+| CI, `.ci/run` on a clean clone with an empty HOME | 30 minutes on 8 cores, 100 minutes on 2 | this build, 8 cores at 2.0 GHz with no other work: 1,738 s wall, 12,788 s CPU, passed (coverage 1,106 s, mutants 1,647 s, elab 399 s, formal 256 s, lint 120 s); not run on 2 cores. Previous build at 2.6 GHz: 1,154 s wall and 8,552 s CPU on 8 cores, 3,488 s pinned to cores 0 and 1 | `.ci/run` |
 
 Most figures of the table come from the logs of the eight-core `.ci/run` of
 the CI row, on this build's RTL. The verification plan (section "Build of
@@ -249,6 +249,9 @@ the longer story where there is one.
 - The detailed router needs 9 to 14 GB for a module of 20,000 to 43,000
   cells, most of it in the stubborn-tile iterations, so two such layouts at
   once fill a 24 GB machine.
+- CI took 12,788 s of CPU on this build's machine (2.0 GHz), so on two such
+  cores it would likely take about 107 minutes, past the 100-minute target.
+  It was not run pinned to two cores.
 - Fast-corner timing of XOR2, XNOR2 and half-adder cells may be off, because
   the fast-corner Liberty files have arcs on them that the slow-corner ones
   lack (STA-1111 warnings).
